@@ -1,0 +1,240 @@
+#!/usr/bin/env python3
+"""Offline MMSE design of the bank tables, written to dv/tests/cases/bank_tables.json."""
+
+import argparse
+import json
+import pathlib
+import re
+import sys
+
+import numpy as np
+import scipy.linalg
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+
+import srdc_float as plant  # noqa: E402
+import srdc_model as model  # noqa: E402
+
+SEED = 20261220
+SNR_DB = 18.0
+TRAIN_COLUMNS = 40000
+EDGE = 16
+NUM_BINS = 16
+OFFSET_LOW = -0.2
+OFFSET_HIGH = 2.7
+
+# Target scale in equalizer output LSB. We put h0 at 48, not at the 63 the
+# tap field allows, because residuals saturate at 7 bits and a larger scale
+# clips wrong-branch metrics (h0 = 63 cost about 0.8 dB at BER 1e-3).
+H0_LEVEL = 48
+PEAK_IDEAL = 88
+TAP_MAX = 63
+COEF_MAX = 511
+NP_MAX = 31
+NP_MIN = -32
+
+GEOMETRIES = {"dual": plant.MODE_DUAL, "srtr": plant.MODE_SRTR, "conv": plant.MODE_CONV}
+
+
+def bin_offsets():
+    return np.linspace(OFFSET_LOW, OFFSET_HIGH, NUM_BINS)
+
+
+def training_set(mode, offset_nm, rng):
+    islands = plant.media(TRAIN_COLUMNS, mode, rng)
+    x = plant.lanes(islands, mode, offset_nm, SNR_DB, rng)
+    levels = 2 * plant.detected_bits(islands, mode) - 1
+    return x, levels
+
+
+def regressors(x, levels, track, conv):
+    """Equalizer inputs r[n] and target inputs a[n] over the training columns."""
+    n = np.arange(EDGE, x.shape[1] - EDGE)
+    lanes = [0] if conv else [0, 1]
+    r = np.stack([x[lane][n + model.EQ_LEAD - k] for lane in lanes for k in range(model.EQ_TAPS)], axis=1)
+    own = levels[track]
+    cols = [own[n], own[n - 1], own[n - 2]]
+    if not conv:
+        other = levels[1 - track]
+        cols += [other[n - 1], other[n - 2]]
+    return r, np.stack(cols, axis=1), n
+
+
+def mmse_pair(r, a):
+    """Monic MMSE target and its equalizer.
+
+    This is the constrained co-design of the multi-track final report
+    ("Design of Advanced Joint Signal Processing Scheme for Multi-head
+    Multi-track Recording Channels in BPMR", section 3.2.2, equations 24 to
+    26) with a single constraint row, g[0] = 1. The cross tap on the newest
+    column is simply left out of the target vector, which is the same as
+    constraining it to zero.
+    """
+    count = len(r)
+    rr = r.T @ r / count
+    ra = r.T @ a / count
+    aa = a.T @ a / count
+    m = aa - ra.T @ scipy.linalg.solve(rr, ra, assume_a="pos")
+    unit = np.zeros(a.shape[1])
+    unit[0] = 1.0
+    minv_e = scipy.linalg.solve(m, unit, assume_a="pos")
+    g = minv_e / (unit @ minv_e)
+    return g, rr, ra
+
+
+def predictor(noise):
+    """Two-tap linear noise predictor from the normal equations (multi-track
+    final report, section 3.3.2)."""
+    noise = noise - noise.mean()
+    acf = np.array([noise[lag:] @ noise[: len(noise) - lag] for lag in range(3)]) / len(noise)
+    return scipy.linalg.solve_toeplitz(acf[:2], acf[1:3])
+
+
+def target_dict(g, p, conv):
+    keys = ("h0", "h1", "h2") if conv else ("h0", "h1", "h2", "g1", "g2")
+    out = {key: 0 for key in model.TARGET_KEYS}
+    for key, value in zip(keys, g):
+        out[key] = value
+    out["p1"], out["p2"] = p
+    return out
+
+
+def design_float(mode, offset_nm, rng):
+    """Unscaled monic design of one bin, with its training data."""
+    conv = mode == plant.MODE_CONV
+    x, levels = training_set(mode, offset_nm, rng)
+    tracks = []
+    for track in range(1 if conv else 2):
+        r, a, _ = regressors(x, levels, track, conv)
+        g, rr, ra = mmse_pair(r, a)
+        tracks.append({"g": g, "rr": rr, "ra": ra, "r": r, "a": a})
+    return {"x": x, "levels": levels, "tracks": tracks, "conv": conv}
+
+
+def bin_scale(design):
+    """Largest scale that keeps taps, coefficients and the ideal peak in range."""
+    limit = np.inf
+    for track in design["tracks"]:
+        g = track["g"]
+        w = scipy.linalg.solve(track["rr"], track["ra"] @ g, assume_a="pos")
+        limit = min(limit, H0_LEVEL / abs(g[0]), PEAK_IDEAL / np.abs(g).sum(), TAP_MAX / np.abs(g).max())
+        limit = min(limit, COEF_MAX / 256 / np.abs(w).max())
+    return limit
+
+
+def coef_array(w, conv):
+    coef = np.zeros((2, model.EQ_TAPS))
+    coef[0] = w[: model.EQ_TAPS]
+    if not conv:
+        coef[1] = w[model.EQ_TAPS :]
+    return coef
+
+
+def quantize_bin(design, scale, offset_nm):
+    """Integer target, re-fitted equalizer and predictor of one bin, plus the
+    float entry of the same bin for the floating-point model."""
+    conv = design["conv"]
+    fixed_coef = np.zeros((2, 2, model.EQ_TAPS), dtype=np.int64)
+    float_coef = np.zeros((2, 2, model.EQ_TAPS))
+    fixed_taps = []
+    float_taps = []
+    for index, track in enumerate(design["tracks"]):
+        g_float = track["g"] * scale
+        w_float = scipy.linalg.solve(track["rr"], track["ra"] @ g_float, assume_a="pos")
+        float_coef[index] = coef_array(w_float, conv)
+        e_float = track["r"] @ w_float - track["a"] @ g_float
+        float_taps.append(target_dict(g_float, predictor(e_float), conv))
+
+        # Round the target first, then fit the equalizer to the rounded target
+        g_int = np.clip(np.round(g_float), -TAP_MAX - 1, TAP_MAX)
+        w_int = scipy.linalg.solve(track["rr"], track["ra"] @ g_int, assume_a="pos")
+        fixed_coef[index] = np.clip(np.round(coef_array(w_int, conv) * 256), -COEF_MAX - 1, COEF_MAX)
+        fixed_taps.append(g_int)
+
+    # Predictor from the bit-exact equalizer output
+    x = design["x"]
+    hist = np.zeros((2, model.EQ_HIST))
+    lanes = np.concatenate([hist, x], axis=1)
+    columns = np.arange(EDGE, x.shape[1] - EDGE)
+    y = model.equalize(lanes[0], lanes[1], columns, fixed_coef)
+    targets = []
+    for index, track in enumerate(design["tracks"]):
+        noise = y[index] - track["a"] @ fixed_taps[index]
+        p = np.clip(np.round(predictor(noise) * 32), NP_MIN, NP_MAX)
+        targets.append(target_dict([int(v) for v in fixed_taps[index]], [int(v) for v in p], conv))
+    while len(targets) < 2:
+        targets.append({key: 0 for key in model.TARGET_KEYS})
+        float_taps.append({key: 0.0 for key in model.TARGET_KEYS})
+
+    entry = {"coef": fixed_coef.tolist(), "target": targets}
+    return {
+        "offset_nm": round(float(offset_nm), 4),
+        "coef": fixed_coef.tolist(),
+        "target": targets,
+        "words": model.encode_entry(entry),
+        "float": {
+            "coef": float_coef.round(6).tolist(),
+            "target": [{key: round(float(value), 6) for key, value in taps.items()} for taps in float_taps],
+        },
+        "lane_energy": [round(float(np.mean(lane**2)), 2) for lane in x],
+        "sum_energy": round(float(np.mean((x[0] + x[1]) ** 2)), 2),
+        "difference_energy": round(float(np.mean((x[0] - x[1]) ** 2)), 2),
+    }
+
+
+def design_set(mode, rng):
+    designs = [design_float(mode, offset, rng) for offset in bin_offsets()]
+    scale = min(bin_scale(design) for design in designs)
+    entries = [quantize_bin(design, scale, offset) for design, offset in zip(designs, bin_offsets())]
+    return {"scale": round(float(scale), 4), "bins": entries}
+
+
+def design_all(seed=SEED):
+    rng = np.random.default_rng(seed)
+    out = {
+        "generated": "Generated by dv/model/design_tables.py, do not edit by hand",
+        "seed": seed,
+        "snr_db": SNR_DB,
+        "train_columns": TRAIN_COLUMNS,
+        "plant": {
+            "bit_pitch_nm": plant.BIT_PITCH,
+            "track_pitch_nm": plant.TRACK_PITCH,
+            "pw50_along_nm": plant.PW50_ALONG,
+            "pw50_across_nm": plant.PW50_ACROSS,
+            "fluctuation": plant.FLUCTUATION,
+            "adc_gain": plant.ADC_GAIN,
+        },
+        "sets": {},
+    }
+    for name, mode in GEOMETRIES.items():
+        out["sets"][name] = design_set(mode, rng)
+    return out
+
+
+def load(path=None):
+    path = pathlib.Path(path) if path else default_path()
+    with open(path) as handle:
+        return json.load(handle)
+
+
+def default_path():
+    return pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases" / "bank_tables.json"
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="design the bank tables")
+    parser.add_argument("--out", default=str(default_path()))
+    parser.add_argument("--seed", type=int, default=SEED)
+    args = parser.parse_args(argv)
+    tables = design_all(args.seed)
+    text = json.dumps(tables, indent=1)
+
+    # One line per list of numbers keeps the file short and readable in diffs
+    text = re.sub(r"\[\s+([-\d.,\s]+?)\s+\]", lambda m: "[" + " ".join(m.group(1).split()) + "]", text)
+    with open(args.out, "w") as handle:
+        handle.write(text + "\n")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

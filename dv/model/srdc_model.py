@@ -1,0 +1,988 @@
+#!/usr/bin/env python3
+"""Bit-exact transaction-level reference model of Suevite-RDC."""
+
+import argparse
+import sys
+
+import numpy as np
+
+# Widths and constants
+SEG_BODY = 1024
+SEG_WARMUP = 64
+SEG_TAIL = 64
+BLOCK_LEN = 64
+SOVA_WINDOW = 16
+NUM_STATES = 16
+EQ_TAPS = 12
+EQ_LEAD = 6
+EQ_HIST = 8
+COEF_FRAC = 8
+NP_FRAC = 5
+PM_MASK = 0xFFFF
+PM_HALF = 0x8000
+DM_MAX = 4095
+INIT_PENALTY = 4096
+LLR_MAX = 31
+RES_W = 7
+Y_W = 8
+
+MODE_CONV = 0
+MODE_SRTR = 1
+MODE_DUAL = 2
+
+TARGET_KEYS = ("h0", "h1", "h2", "g1", "g2", "p1", "p2")
+
+
+def sat(value, width):
+    low = -(1 << (width - 1))
+    high = (1 << (width - 1)) - 1
+    return np.clip(value, low, high)
+
+
+def better(a, b):
+    """True where metric a is better than b under the 16-bit modulo compare."""
+    diff = (np.asarray(a, dtype=np.int64) - b) & PM_MASK
+    return diff >= PM_HALF
+
+
+# Trellis labels
+STATE = np.arange(NUM_STATES)
+CHOICE = np.arange(4)
+PRED = CHOICE[None, :] * 4 + (STATE[:, None] >> 2)
+REAL_STATES = np.array([s for s in range(NUM_STATES) if not (s & 0b1010)])
+
+
+def state_levels():
+    """Levels of every branch (state S, choice x) as At[k], At[k-1], At[k-2]."""
+    s = STATE[:, None]
+    x = CHOICE[None, :]
+    shape = (NUM_STATES, 4)
+    levels = {}
+    for track in range(2):
+        now = np.broadcast_to(2 * ((s >> track) & 1) - 1, shape)
+        one = np.broadcast_to(2 * ((s >> (2 + track)) & 1) - 1, shape)
+        two = np.broadcast_to(2 * ((x >> track) & 1) - 1, shape)
+        levels[track] = (now, one, two)
+    return levels
+
+
+LEVELS = state_levels()
+
+
+def ideal_table(targets):
+    """Ideal sample of every branch, [2][16, 4]."""
+    table = []
+    for track in range(2):
+        tap = targets[track]
+        own = LEVELS[track]
+        other = LEVELS[1 - track]
+        table.append(
+            tap["h0"] * own[0]
+            + tap["h1"] * own[1]
+            + tap["h2"] * own[2]
+            + tap["g1"] * other[1]
+            + tap["g2"] * other[2]
+        )
+    return table
+
+
+def init_state(sync_pattern, conv):
+    last = sync_pattern & 1
+    prev = (sync_pattern >> 1) & 1
+    if conv:
+        return (prev << 2) | last
+    return (prev << 3) | (prev << 2) | (last << 1) | last
+
+
+def scan_best(cand, allowed, skip=None):
+    """Strictly best candidate along the last axis, scanning in order, ties to the lowest."""
+    shape = cand.shape[:-1]
+    best = np.full(shape, -1, dtype=np.int64)
+    best_val = np.zeros(shape, dtype=np.int64)
+    for x in allowed:
+        col = cand[..., x]
+        valid = np.ones(shape, dtype=bool) if skip is None else skip != x
+        take = valid & ((best < 0) | better(col, best_val))
+        best = np.where(take, x, best)
+        best_val = np.where(take, col, best_val)
+    return best, best_val
+
+
+def best_state(pm, conv):
+    """Best state of every row of pm [..., 16], ties to the lower index."""
+    states = REAL_STATES if conv else STATE
+    return scan_best(pm, states)[0]
+
+
+# Add, compare, select
+
+
+def acs(y0, y1, erase, first, conv, init_state, targets):
+    """Run the ACS over one segment stream and return its survivor rows."""
+    out = acs_batch([y0], [y1], [erase], [first], conv, [init_state], [targets])
+    return {key: value[0] for key, value in out.items()}
+
+
+def acs_batch(y0, y1, erase, first, conv, init_state, targets):
+    """ACS of several segment streams of one sector in lockstep.
+
+    Streams shorter than the longest are padded at the end, which leaves
+    their own steps unchanged because the recursion only looks back.
+    """
+    count = len(y0)
+    steps = max(len(v) for v in y0)
+    y = np.zeros((count, 2, steps), dtype=np.int64)
+    erased = np.zeros((count, steps), dtype=bool)
+    for i in range(count):
+        y[i, 0, : len(y0[i])] = y0[i]
+        y[i, 1, : len(y1[i])] = y1[i]
+        erased[i, : len(erase[i])] = erase[i]
+    ideal = np.array([ideal_table(t) for t in targets])
+    p1 = np.array([[t[track]["p1"] for track in range(2)] for t in targets])[:, :, None, None]
+    p2 = np.array([[t[track]["p2"] for track in range(2)] for t in targets])[:, :, None, None]
+    allowed = (0, 1) if conv else (0, 1, 2, 3)
+    rows = np.arange(count)[:, None]
+
+    pm = np.zeros((count, NUM_STATES), dtype=np.int64)
+    for i in range(count):
+        if first[i]:
+            pm[i] = INIT_PENALTY
+            pm[i, init_state[i]] = 0
+    noise1 = np.zeros((count, 2, NUM_STATES), dtype=np.int64)
+    noise2 = np.zeros((count, 2, NUM_STATES), dtype=np.int64)
+
+    out = {
+        "dec": np.zeros((count, steps, NUM_STATES), dtype=np.int64),
+        "rdec": np.zeros((count, steps, NUM_STATES), dtype=np.int64),
+        "dm": np.zeros((count, steps, NUM_STATES), dtype=np.int64),
+        "best": np.zeros((count, steps), dtype=np.int64),
+        "pm": np.zeros((count, steps, NUM_STATES), dtype=np.int64),
+    }
+
+    for k in range(steps):
+        err = y[:, :, k, None, None] - ideal
+        pred = ((p1 * noise1[:, :, PRED]) >> NP_FRAC) + ((p2 * noise2[:, :, PRED]) >> NP_FRAC)
+        res = sat(err - pred, RES_W)
+        bm = res[:, 0] ** 2 if conv else res[:, 0] ** 2 + res[:, 1] ** 2
+        bm[erased[:, k]] = 0
+        err[erased[:, k]] = 0
+
+        cand = (pm[:, PRED] + bm) & PM_MASK
+        dec, win = scan_best(cand, allowed)
+        rdec, runner = scan_best(cand, allowed, skip=dec)
+        dm = np.minimum(DM_MAX, (runner - win) & PM_MASK)
+
+        pred_state = PRED[STATE[None, :], dec]
+        for track in range(2):
+            noise2[:, track] = noise1[:, track][rows, pred_state]
+            noise1[:, track] = err[:, track][rows, STATE[None, :], dec]
+        pm = win
+
+        out["dec"][:, k] = dec
+        out["rdec"][:, k] = rdec
+        out["dm"][:, k] = dm
+        out["pm"][:, k] = pm
+        out["best"][:, k] = best_state(pm, conv)
+    return out
+
+
+# Traceback and soft output
+
+
+def _trace(dec, state, start, stop):
+    """Walk survivor decisions from step start down to step stop, returning states by step."""
+    path = {}
+    for m in range(start, stop - 1, -1):
+        path[m] = state
+        state = (int(dec[m, state]) << 2) | (state >> 2)
+    return path
+
+
+def body_range(n_steps, first):
+    start = 0 if first else SEG_WARMUP
+    return start, min(SEG_BODY, n_steps - start)
+
+
+def reliabilities(acs_out, n_steps):
+    """ML bits and SOVA reliabilities of every step, per track."""
+    dec = acs_out["dec"]
+    rdec = acs_out["rdec"]
+    dm = acs_out["dm"]
+    best = acs_out["best"]
+    bits = np.zeros((n_steps, 2), dtype=np.int64)
+    rel = np.full((n_steps, 2), DM_MAX, dtype=np.int64)
+
+    for block in range(0, (n_steps + BLOCK_LEN - 1) // BLOCK_LEN):
+        low = block * BLOCK_LEN
+        high = min(low + BLOCK_LEN, n_steps) - 1
+        end = min(low + 2 * BLOCK_LEN, n_steps) - 1
+        ml = _trace(dec, int(best[end]), end, low)
+        for c in range(low, high + 1):
+            bits[c, 0] = ml[c] & 1
+            bits[c, 1] = (ml[c] >> 1) & 1
+
+        # Competitors that can reach a column of this block
+        for m in range(low + 1, min(high + SOVA_WINDOW, end) + 1):
+            s = ml[m]
+            delta = int(dm[m, s])
+            comp = (int(rdec[m, s]) << 2) | (s >> 2)
+            bottom = max(low, m - SOVA_WINDOW)
+            for c in range(m - 1, bottom - 1, -1):
+                if c <= high:
+                    diff = comp ^ ml[c]
+                    for track in range(2):
+                        if (diff >> track) & 1 and delta < rel[c, track]:
+                            rel[c, track] = delta
+                comp = (int(dec[c, comp]) << 2) | (comp >> 2)
+    return bits, rel
+
+
+def out_byte(hard, erased, llr):
+    return (hard << 7) | (erased << 6) | (llr & 0x3F)
+
+
+def traceback(acs_out, N, first, conv, llr_shift, erase):
+    """Output bytes of the segment's body columns, [body, 2] ints."""
+    erase = np.asarray(erase, dtype=bool)
+    bits, rel = reliabilities(acs_out, N)
+    start, count = body_range(N, first)
+    out = np.zeros((count, 2), dtype=np.int64)
+    for i in range(count):
+        k = start + i
+        for track in range(1 if conv else 2):
+            hard = int(bits[k, track])
+            if erase[k]:
+                out[i, track] = out_byte(hard, 1, 0)
+                continue
+            q = min(LLR_MAX, int(rel[k, track]) >> llr_shift)
+            out[i, track] = out_byte(hard, 0, q if hard else -q)
+    return out
+
+
+def detect_segment(y0, y1, erase, first, conv, init_state, targets, llr_shift):
+    result = acs(y0, y1, erase, first, conv, init_state, targets)
+    return traceback(result, len(y0), first, conv, llr_shift, erase)
+
+
+# Equalizer
+
+
+def equalize(x0, x1, columns, coef):
+    """Equalizer outputs of the given columns with one bank's coefficients.
+
+    x0 and x1 hold the lane samples of columns -8 .. L-1, so column m sits at
+    index m + 8. Columns at or past L read zero.
+    """
+    lanes = [np.asarray(x0, dtype=np.int64), np.asarray(x1, dtype=np.int64)]
+    length = len(lanes[0]) - EQ_HIST
+    columns = np.asarray(columns, dtype=np.int64)
+    coef = np.asarray(coef, dtype=np.int64)
+    y = np.zeros((2, len(columns)), dtype=np.int64)
+    for track in range(2):
+        acc = np.zeros(len(columns), dtype=np.int64)
+        for lane in range(2):
+            for k in range(EQ_TAPS):
+                m = columns + EQ_LEAD - k
+                inside = m < length
+                sample = np.where(inside, lanes[lane][np.minimum(m, length - 1) + EQ_HIST], 0)
+                acc += coef[track][lane][k] * sample
+        y[track] = sat((acc + 128) >> COEF_FRAC, Y_W)
+    return y
+
+
+def segment_parts(length, seg):
+    body_lo = SEG_BODY * seg
+    body_hi = min(body_lo + SEG_BODY, length)
+    warm_lo = body_lo - SEG_WARMUP if seg > 0 else body_lo
+    tail_hi = min(body_lo + SEG_BODY + SEG_TAIL, length)
+    return warm_lo, body_lo, body_hi, tail_hi
+
+
+def num_segments(length):
+    return (length + SEG_BODY - 1) // SEG_BODY
+
+
+def segment_streams(x0, x1, erase, length, mode, banks, seg_banks, sync_pattern):
+    """Cut a sector into equalized segment streams.
+
+    banks is the bank table (a list of entries with "coef" [2][2][12] and
+    "target" [2] dicts), seg_banks the bank index of every segment.
+    """
+    erase = np.asarray(erase, dtype=bool)
+    conv = mode == MODE_CONV
+    if conv:
+        x1 = np.zeros_like(np.asarray(x0))
+    streams = []
+    for seg in range(num_segments(length)):
+        warm_lo, _, _, tail_hi = segment_parts(length, seg)
+        columns = np.arange(warm_lo, tail_hi)
+        entry = banks[seg_banks[seg]]
+        y = equalize(x0, x1, columns, entry["coef"])
+        first = seg == 0
+        streams.append(
+            {
+                "seg": seg,
+                "bank": seg_banks[seg],
+                "columns": columns,
+                "y0": y[0],
+                "y1": y[1],
+                "erase": erase[columns + EQ_HIST],
+                "first": first,
+                "conv": conv,
+                "init_state": init_state(sync_pattern, conv) if first else 0,
+                "targets": entry["target"],
+            }
+        )
+    return streams
+
+
+def detect_sector(x0, x1, erase, length, mode, banks, seg_banks, sync_pattern, llr_shift):
+    """Output bytes of a sector in column order, [length, 2]."""
+    out = np.zeros((length, 2), dtype=np.int64)
+    streams = segment_streams(x0, x1, erase, length, mode, banks, seg_banks, sync_pattern)
+    if not streams:
+        return out
+    result = acs_batch(
+        [st["y0"] for st in streams],
+        [st["y1"] for st in streams],
+        [st["erase"] for st in streams],
+        [st["first"] for st in streams],
+        mode == MODE_CONV,
+        [st["init_state"] for st in streams],
+        [st["targets"] for st in streams],
+    )
+    for i, stream in enumerate(streams):
+        steps = len(stream["y0"])
+        rows = {key: value[i, :steps] for key, value in result.items()}
+        body = traceback(rows, steps, stream["first"], stream["conv"], llr_shift, stream["erase"])
+        lo = SEG_BODY * stream["seg"]
+        out[lo : lo + len(body)] = body
+    return out
+
+
+# Front end
+
+FE_RESET = {
+    "bl_shift": 6,
+    "gain_shift": 8,
+    "gain_init": 64,
+    "asym": 0,
+    "ta_thresh": 96,
+    "ta_shift": 4,
+    "guard": 16,
+    "nco_step": 0x400000,
+    "acq_kp_shift": 3,
+    "acq_ki_shift": 8,
+    "trk_kp_shift": 5,
+    "trk_ki_shift": 11,
+    "acq_len": 96,
+    "preamble_len": 128,
+    "sync_pattern": 0xA3C5,
+    "sync_mask": 0xFFFF,
+    "sync_tol": 2,
+    "sync_win_start": 96,
+    "sync_win_len": 96,
+    "r1_phase": 0,
+    "slip_thresh": 64,
+    "slip_len": 16,
+}
+
+SLICE_LEVEL = 48
+INGRESS_DELAY = 7
+LOOP_DELAY = 12
+PHASE_ONE = 1 << 22
+PHASE_WRAP = 1 << 24
+INTEG_MAX = (1 << 29) - 1
+DIST_MAX = 511
+
+ST_SYNC_MISS = 1 << 0
+ST_DESC_LATE = 1 << 1
+ST_TRUNCATED = 1 << 2
+ST_OVERFLOW = 1 << 3
+ST_OVERRUN = 1 << 4
+ST_FLUSHED = 1 << 5
+ST_NO_SLOT = 1 << 6
+ST_ABANDONED = 1 << 7
+
+
+def norm_mode(mode):
+    return MODE_DUAL if mode == 3 else mode
+
+
+def used_readers(mode):
+    return (0, 1) if norm_mode(mode) == MODE_DUAL else (0,)
+
+
+def ingress(afe, cfg, mode, qv):
+    """Ingress outputs and erasure flags of both readers.
+
+    afe is [2, clocks, 4] in sector clocks. Returns z and flags as
+    [2, 4 * clocks] and the frozen clocks. Samples before qv are zero.
+    """
+    afe = np.asarray(afe, dtype=np.int64)
+    clocks = afe.shape[1]
+    z = np.zeros((2, 4 * clocks), dtype=np.int64)
+    flag = np.zeros((2, 4 * clocks), dtype=bool)
+    frozen = np.zeros(clocks, dtype=bool)
+    used = used_readers(mode)
+
+    base = [0, 0]
+    gain = [cfg["gain_init"] * 256] * 2
+    low = [0, 0]
+    dist = [DIST_MAX, DIST_MAX]
+    pending_b = [[0] * INGRESS_DELAY for _ in range(2)]
+    pending_g = [[0] * INGRESS_DELAY for _ in range(2)]
+    asym = cfg["asym"]
+
+    for q in range(qv, clocks):
+        step_b = [0, 0]
+        step_g = [0, 0]
+        for reader in range(2):
+            x = [int(v) for v in afe[reader, q]]
+            shift = base[reader] >> 8
+            mult = gain[reader] >> 6
+            err_b = 0
+            err_g = 0
+            for i in range(4):
+                v = min(127, max(-128, ((x[i] - shift) * mult + 128) >> 8))
+                out = min(127, max(-128, v - ((asym * v * v) >> 14)))
+                z[reader, 4 * q + i] = out
+                d = 1 if out >= 0 else -1
+                err_b += out - SLICE_LEVEL * d
+                err_g += abs(out) - SLICE_LEVEL
+
+            # Thermal asperity and saturation
+            total = sum(x)
+            low[reader] += (16 * total - low[reader]) >> cfg["ta_shift"]
+            asperity = (abs(low[reader]) >> 6) > cfg["ta_thresh"]
+            for i in range(4):
+                raw = x[i] == -128 or x[i] == 127 or asperity
+                dist[reader] = 0 if raw else min(dist[reader] + 1, DIST_MAX)
+                flag[reader, 4 * q + i] = dist[reader] <= cfg["guard"]
+
+            step_b[reader] = (err_b << 8) >> cfg["bl_shift"] if cfg["bl_shift"] else 0
+            step_g[reader] = (err_g << 8) >> cfg["gain_shift"] if cfg["gain_shift"] else 0
+
+        frozen[q] = any(flag[r, 4 * q : 4 * q + 4].any() for r in used)
+        for reader in range(2):
+            pending_b[reader].append(0 if frozen[q] else step_b[reader])
+            pending_g[reader].append(0 if frozen[q] else step_g[reader])
+            base[reader] = min(32767, max(-32768, base[reader] + pending_b[reader].pop(0)))
+            gain[reader] = min(65535, max(0, gain[reader] - pending_g[reader].pop(0)))
+    return z, flag, frozen
+
+
+def interpolate(z, flag, m, f):
+    """Catmull-Rom Farrow sample at (m, f) and its erasure flag."""
+    size = len(z)
+
+    def tap(index):
+        if 0 <= index < size:
+            return int(z[index]), bool(flag[index])
+        return 0, False
+
+    (a, fa), (b, fb), (c, fc), (e, fe) = tap(m - 1), tap(m), tap(m + 1), tap(m + 2)
+    c1 = c - a
+    c2 = 2 * a - 5 * b + 4 * c - e
+    c3 = -a + 3 * b - 3 * c + e
+    s1 = (c3 * f) >> 4
+    a2 = s1 + 16 * c2
+    s2 = (a2 * f) >> 8
+    a1 = s2 + 16 * c1
+    s3 = (a1 * f) >> 8
+    y = min(127, max(-128, (32 * b + s3 + 16) >> 5))
+    return y, fa or fb or fc or fe
+
+
+def sync_word(bits, k, srtr):
+    word = 0
+    for i in range(16):
+        index = k - (15 - i) * (2 if srtr else 1)
+        word = (word << 1) | (bits[index] if index >= 0 else 0)
+    return word
+
+
+def frontend_sector(afe, cfg, mode, length, qv=0, qa=None):
+    """Timing recovery, sync search and column assembly of one sector.
+
+    afe holds the sector's samples of both readers from sector clock 0,
+    [2, clocks, 4], with enough clocks to cover the sector's extent. qa is
+    the sector clock of an abort, if any. Returns the lane columns -8 .. L-1
+    (L counts the complete columns), their erasure flags, the status, the
+    extent end qe and every recovered instant as (n, mu).
+    """
+    mode = norm_mode(mode)
+    srtr = mode == MODE_SRTR
+    spc = 2 if srtr else 1
+    z, zflag, _ = ingress(afe, cfg, mode, qv)
+    clocks = np.asarray(afe).shape[1]
+    stop = clocks if qa is None else min(clocks, qa)
+
+    y = [[], []]
+    f = [[], []]
+    instants = []
+    bits = []
+    clock_of = []
+    slips = 0
+    run = 0
+    phase = 0
+    integ = 0
+    errors = {}
+    frozen_t = {}
+    ks = None
+    closed = False
+    win_lo = cfg["sync_win_start"]
+    win_hi = win_lo + cfg["sync_win_len"]
+    qe = None
+
+    for q in range(qv, stop):
+        if qe is not None and q > qe:
+            break
+
+        # Loop filter
+        late = q - LOOP_DELAY
+        err = errors[late] if late >= qv and not frozen_t[late] else 0
+        acq = late - qv < cfg["acq_len"]
+        kp = cfg["acq_kp_shift"] if acq else cfg["trk_kp_shift"]
+        ki = cfg["acq_ki_shift"] if acq else cfg["trk_ki_shift"]
+        step = cfg["nco_step"] + (integ >> 8) + ((err << 8) >> kp)
+        step = min(PHASE_WRAP - 1, max(PHASE_ONE, step))
+        integ = min(INTEG_MAX, max(-INTEG_MAX - 1, integ + ((err << 16) >> ki)))
+
+        # Instants of this clock
+        total = 0
+        frozen = False
+        count = 0
+        all_late = True
+        for j in range(4):
+            point = phase + j * step
+            if point >= PHASE_WRAP:
+                break
+            count += 1
+            n = 4 * q + (point >> 22)
+            mu = (point >> 14) & 255
+            y0, f0 = interpolate(z[0], zflag[0], n, mu)
+            t1 = mu + cfg["r1_phase"]
+            y1, f1 = interpolate(z[1], zflag[1], n + (t1 >> 8), t1 & 255)
+            k = len(y[0])
+            y[0].append(y0)
+            y[1].append(y1)
+            f[0].append(f0)
+            f[1].append(f1)
+            instants.append((n, mu))
+            clock_of.append(q)
+            bits.append(1 if y0 >= 0 else 0)
+            if k > 0:
+                d_now = 1 if y0 >= 0 else -1
+                d_old = 1 if y[0][k - 1] >= 0 else -1
+                total += y0 * d_old - y[0][k - 1] * d_now
+            frozen |= f0 or (mode == MODE_DUAL and f1)
+            all_late &= n >= win_hi
+
+            # Sync-mark search
+            if ks is None and not closed and win_lo <= n < win_hi:
+                miss = (sync_word(bits, k, srtr) ^ cfg["sync_pattern"]) & cfg["sync_mask"]
+                if bin(miss).count("1") <= cfg["sync_tol"]:
+                    ks = k
+                    last = ks + length if not srtr else ks + 2 * length + 1
+        phase = phase + count * step - PHASE_WRAP
+        errors[q] = total
+        frozen_t[q] = frozen
+
+        # Loop slips
+        if cfg["slip_len"] and not frozen and q - qv >= cfg["acq_len"]:
+            run = run + 1 if abs(total) > 4 * cfg["slip_thresh"] else 0
+            if run == cfg["slip_len"]:
+                slips += 1
+                run = 0
+
+        if ks is None and not closed and all_late:
+            closed = True
+            nominal = ((cfg["preamble_len"] + 16 + length) * spc * cfg["nco_step"]) >> 22
+            qe = max(-(-max(nominal, win_hi) // 4) - 1, qv)
+        if ks is not None and qe is None and len(y[0]) > last:
+            qe = clock_of[last]
+
+    if qa is None and qe is None:
+        raise ValueError("the stimulus ends inside the sector's extent")
+    status = 0
+    aborted = qa is not None and (qe is None or qa <= qe)
+    if ks is None:
+        status |= ST_SYNC_MISS if closed else 0
+        status |= ST_TRUNCATED if aborted else 0
+        return {"length": 0, "status": status, "sync_found": False, "slips": slips, "qe": qe, "instants": instants}
+
+    k0 = ks + spc
+    available = len(y[0])
+    if aborted:
+        complete = (available - k0) // spc if available > k0 else 0
+        count = max(0, min(length, complete))
+        status |= ST_TRUNCATED
+    else:
+        count = length
+    if count == 0 and aborted:
+        return {"length": 0, "status": status, "sync_found": True, "slips": slips, "qe": qe, "instants": instants}
+
+    columns = np.arange(-EQ_HIST, count)
+    lanes = np.zeros((2, len(columns)), dtype=np.int64)
+    erase = np.zeros(len(columns), dtype=bool)
+
+    def sample(reader, index):
+        if 0 <= index < available:
+            return y[reader][index], f[reader][index]
+        return 0, False
+
+    for i, c in enumerate(columns):
+        if srtr:
+            lanes[0, i], fa = sample(0, k0 + 2 * c)
+            lanes[1, i], fb = sample(0, k0 + 2 * c + 1)
+        elif mode == MODE_DUAL:
+            lanes[0, i], fa = sample(0, k0 + c)
+            lanes[1, i], fb = sample(1, k0 + c)
+        else:
+            lanes[0, i], fa = sample(0, k0 + c)
+            fb = False
+        erase[i] = fa or fb
+    return {
+        "length": count,
+        "status": status,
+        "sync_found": True,
+        "ks": ks,
+        "qe": qe,
+        "x0": lanes[0],
+        "x1": lanes[1],
+        "erase": erase,
+        "slips": slips,
+        "erase_cols": int(erase[EQ_HIST:].sum()),
+        "instants": instants,
+    }
+
+
+# Bank entries as register words
+
+BANK_WORDS = 32
+COEF_WORDS = 24
+
+
+def signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def encode_entry(entry):
+    """32 register words of a bank entry."""
+    coef = np.asarray(entry["coef"], dtype=np.int64).reshape(-1)
+    words = [0] * BANK_WORDS
+    for w in range(COEF_WORDS):
+        words[w] = (int(coef[2 * w]) & 0x3FF) | ((int(coef[2 * w + 1]) & 0x3FF) << 16)
+    for track in range(2):
+        tap = entry["target"][track]
+        words[COEF_WORDS + 2 * track] = (tap["h0"] & 0x7F) | ((tap["h1"] & 0x7F) << 8) | ((tap["h2"] & 0x7F) << 16)
+        words[COEF_WORDS + 2 * track + 1] = (tap["g1"] & 0x7F) | ((tap["g2"] & 0x7F) << 8) | ((tap["p1"] & 0x3F) << 16) | ((tap["p2"] & 0x3F) << 24)
+    return words
+
+
+def decode_entry(words):
+    coef = []
+    for w in range(COEF_WORDS):
+        coef += [signed(words[w], 10), signed(words[w] >> 16, 10)]
+    target = []
+    for track in range(2):
+        first = words[COEF_WORDS + 2 * track]
+        second = words[COEF_WORDS + 2 * track + 1]
+        target.append(
+            {
+                "h0": signed(first, 7),
+                "h1": signed(first >> 8, 7),
+                "h2": signed(first >> 16, 7),
+                "g1": signed(second, 7),
+                "g2": signed(second >> 8, 7),
+                "p1": signed(second >> 16, 6),
+                "p2": signed(second >> 24, 6),
+            }
+        )
+    return {"coef": np.array(coef).reshape(2, 2, EQ_TAPS), "target": target}
+
+
+# Output stream
+
+
+def packetize(out_bytes, tag, status, conv, overflow_cut=None):
+    """AXI4-Stream beats of one sector as (tdata, tkeep, tlast, tuser) tuples.
+
+    overflow_cut, when given, is the number of columns that were emitted
+    before the output FIFO overflowed.
+    """
+    out_bytes = np.asarray(out_bytes, dtype=np.int64).reshape(-1, 2)
+    columns = len(out_bytes)
+    if overflow_cut is not None:
+        columns = min(columns, overflow_cut)
+    beats = []
+    for lo in range(0, columns, 4):
+        data = 0
+        keep = 0
+        for i in range(min(4, columns - lo)):
+            for track in range(1 if conv else 2):
+                byte = 2 * i + track
+                data |= int(out_bytes[lo + i, track]) << (8 * byte)
+                keep |= 1 << byte
+        beats.append([data, keep, 0, tag])
+    if not beats or overflow_cut is not None:
+        beats.append([0, 0, 0, tag])
+    beats[-1][2] = 1
+    beats[-1][3] = tag | (status << 16)
+    return [tuple(beat) for beat in beats]
+
+
+def format_beat(beat):
+    data, keep, last, user = beat
+    return f"{data:016x} {keep:02x} {last} {user:06x}"
+
+
+# Registers
+
+REG_CTRL = 0x0008
+REG_FE = {
+    0x0100: (("bl_shift", 0, 4), ("gain_shift", 4, 4), ("gain_init", 8, 8), ("asym", 16, -8)),
+    0x0104: (("ta_thresh", 0, 8), ("ta_shift", 8, 4), ("guard", 16, 8)),
+    0x0108: (("nco_step", 0, 24),),
+    0x010C: (("acq_kp_shift", 0, 4), ("acq_ki_shift", 4, 4), ("trk_kp_shift", 8, 4), ("trk_ki_shift", 12, 4)),
+    0x0110: (("acq_len", 0, 16), ("preamble_len", 16, 16)),
+    0x0114: (("sync_pattern", 0, 16), ("sync_mask", 16, 16)),
+    0x0118: (("sync_win_start", 0, 16), ("sync_win_len", 16, 16)),
+    0x011C: (("sync_tol", 0, 4), ("r1_phase", 8, 8)),
+    0x0120: (("slip_thresh", 0, 8), ("slip_len", 8, 8)),
+    0x0140: (("llr_shift", 0, 3),),
+}
+BANK_BASE = 0x1000
+BANK_END = 0x1800
+DET_RESET = {"llr_shift": 4}
+
+
+class Registers:
+    """Register state as the sequencer latches it, driven by the APB write log.
+
+    A write logged in clock c took effect at the end of its setup phase, so it
+    is seen by decisions made in clock c and later.
+    """
+
+    def __init__(self, writes):
+        self.writes = sorted(writes)
+        self.next = 0
+        self.cfg = dict(FE_RESET, **DET_RESET)
+        self.copies = [dict(), dict()]
+        self.active = 0
+        self.swap_pending = False
+
+    def advance(self, clock):
+        while self.next < len(self.writes) and self.writes[self.next][0] <= clock:
+            _, addr, data = self.writes[self.next]
+            self.next += 1
+            self.write(addr & 0xFFFC, data)
+
+    def write(self, addr, data):
+        if addr in REG_FE:
+            for name, low, width in REG_FE[addr]:
+                value = (data >> low) & ((1 << abs(width)) - 1)
+                self.cfg[name] = signed(value, -width) if width < 0 else value
+        elif BANK_BASE <= addr < BANK_END:
+            entry, word = divmod((addr - BANK_BASE) >> 2, BANK_WORDS)
+            self.copies[1 - self.active].setdefault(entry, [0] * BANK_WORDS)[word] = data
+        elif addr == REG_CTRL:
+            if data & 1:
+                raise NotImplementedError("datapath reset (CTRL.DP_RESET) is not modelled")
+            if data & 2:
+                self.swap_pending = True
+
+    def take_swap(self):
+        if self.swap_pending:
+            self.active = 1 - self.active
+            self.swap_pending = False
+
+
+# Sequencer
+
+
+def read_stimulus(directory):
+    raw = np.fromfile(f"{directory}/afe.bin", dtype=np.int8).astype(np.int64)
+    raw = raw[: len(raw) // 9 * 9].reshape(-1, 9)
+    afe = np.stack([raw[:, 0:4], raw[:, 4:8]])
+    gate = (raw[:, 8] & 1).astype(bool)
+    descs = []
+    with open(f"{directory}/desc.txt") as handle:
+        for line in handle:
+            if line.strip():
+                clock, tag, mode, length, auto, init, lms, last = (int(v) for v in line.split())
+                descs.append(
+                    {"clock": clock, "tag": tag, "mode": mode, "length": length, "bank_auto": auto, "bank_init": init, "lms_en": lms, "last": last}
+                )
+    writes = []
+    with open(f"{directory}/apb.txt") as handle:
+        for line in handle:
+            if line.strip():
+                clock, addr, data = line.split()
+                writes.append((int(clock), int(addr, 16), int(data, 16)))
+    return afe, gate, descs, writes
+
+
+def extent_estimate(desc, cfg):
+    spc = 2 if norm_mode(desc["mode"]) == MODE_SRTR else 1
+    samples = ((cfg["preamble_len"] + 16 + desc["length"]) * spc * cfg["nco_step"]) >> 22
+    samples = max(samples, cfg["sync_win_start"] + cfg["sync_win_len"])
+    return samples // 4 + samples // 32 + 64
+
+
+def run_frontend(afe, sector, qa=None):
+    """Front end of a paired sector, with more AFE clocks if its extent
+    runs past the first guess."""
+    desc = sector["desc"]
+    start = sector["start"]
+    clocks = extent_estimate(desc, sector["cfg"]) + sector["qv"]
+    while True:
+        chunk = afe[:, start : start + clocks]
+        try:
+            return frontend_sector(chunk, sector["cfg"], desc["mode"], desc["length"], sector["qv"], qa)
+        except ValueError:
+            if start + clocks >= afe.shape[1]:
+                raise
+            clocks *= 2
+
+
+def sequence(afe, gate, descs, writes):
+    """Pairs sectors and descriptors clock by clock and returns the packet
+    list in output order. Each item is a sector (with its front-end result)
+    or a retired descriptor."""
+    regs = Registers(writes)
+    arrivals = sorted(descs, key=lambda d: d["clock"])
+    arrival = 0
+    queue = []
+    claims = []
+    packets = []
+    current = None
+    after_last = False
+    gate_prev = True
+
+    def retire(desc, status):
+        packets.append({"desc": desc, "status": status, "retired": True})
+
+    def pair(sector, desc, valid):
+        sector["desc"] = desc
+        sector["cfg"] = dict(regs.cfg)
+        sector["qv"] = valid - sector["start"]
+        if desc["lms_en"]:
+            raise NotImplementedError(f"sector {desc['tag']}: LMS adaptation is not modelled")
+        if desc["bank_auto"]:
+            raise NotImplementedError(f"sector {desc['tag']}: automatic bank selection is not modelled")
+        sector["fe"] = run_frontend(afe, sector)
+        sector["end"] = sector["start"] + sector["fe"]["qe"] + 20
+        packets.append(sector)
+
+    for t in range(afe.shape[1]):
+        regs.advance(t)
+        level = bool(gate[t])
+        fell = gate_prev and not level
+        rose = level and not gate_prev
+        while arrival < len(arrivals) and arrivals[arrival]["clock"] < t:
+            queue.append(arrivals[arrival])
+            arrival += 1
+
+        # Gate fall, sector end and abort
+        start_next = False
+        if current is not None:
+            ends = current.get("end") == t
+            if fell and not ends:
+                if current["desc"] is None:
+                    claims.append("late")
+                else:
+                    qa = t + 1 - current["start"]
+                    if qa <= current["fe"]["qe"]:
+                        current["fe"] = run_frontend(afe, current, qa)
+                    if not current["desc"]["last"]:
+                        claims.append("abandon")
+                current = None
+            elif ends:
+                last = current["desc"]["last"]
+                if fell and not last:
+                    claims.append("abandon")
+                start_next = level and not last
+                after_last = bool(last)
+                current = None
+
+        # Descriptors owed to retired reads go first
+        while claims and queue:
+            desc = queue.pop(0)
+            kind = claims[0]
+            if kind == "late":
+                retire(desc, ST_DESC_LATE)
+                claims.pop(0)
+                if not desc["last"]:
+                    claims.insert(0, "abandon")
+            else:
+                retire(desc, ST_ABANDONED)
+                if desc["last"]:
+                    claims.pop(0)
+
+        # Late pairing
+        if current is not None and current["desc"] is None and not claims and queue:
+            pair(current, queue.pop(0), t + 1)
+
+        # Sector start
+        if fell:
+            after_last = False
+        if (rose and not after_last) or start_next:
+            regs.take_swap()
+            tables = {entry: list(words) for entry, words in regs.copies[regs.active].items()}
+            current = {"start": t + 1, "desc": None, "tables": tables, "retired": False}
+            if not claims and queue:
+                pair(current, queue.pop(0), t + 1)
+        gate_prev = level
+    return packets
+
+
+def sector_packet(sector):
+    if sector["retired"]:
+        return packetize(np.zeros((0, 2)), sector["desc"]["tag"], sector["status"], False)
+    desc = sector["desc"]
+    fe = sector["fe"]
+    mode = norm_mode(desc["mode"])
+    conv = mode == MODE_CONV
+    length = fe["length"]
+    if length == 0:
+        return packetize(np.zeros((0, 2)), desc["tag"], fe["status"], conv)
+    entry = desc["bank_init"]
+    if entry not in sector["tables"]:
+        raise ValueError(f"sector {desc['tag']}: bank entry {entry} of its table copy was never written")
+    banks = {entry: decode_entry(sector["tables"][entry])}
+    cfg = sector["cfg"]
+    out = detect_sector(fe["x0"], fe["x1"], fe["erase"], length, mode, banks, [entry] * num_segments(length), cfg["sync_pattern"], cfg["llr_shift"])
+    return packetize(out, desc["tag"], fe["status"], conv)
+
+
+def run(directory):
+    afe, gate, descs, writes = read_stimulus(directory)
+    packets = sequence(afe, gate, descs, writes)
+    with open(f"{directory}/expected.txt", "w") as handle:
+        for sector in packets:
+            for beat in sector_packet(sector):
+                handle.write(format_beat(beat) + "\n")
+
+
+# Command line
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Suevite-RDC reference model")
+    sub = parser.add_subparsers(dest="command", required=True)
+    run_cmd = sub.add_parser("run", help="model a stimulus directory and write expected.txt")
+    run_cmd.add_argument("directory")
+    args = parser.parse_args(argv)
+    try:
+        run(args.directory)
+    except (NotImplementedError, ValueError, OSError) as error:
+        print(f"srdc_model: {error}", file=sys.stderr)
+        return 2
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

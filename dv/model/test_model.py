@@ -1,0 +1,720 @@
+"""Self-checks of the reference model."""
+
+import itertools
+import pathlib
+import sys
+
+import numpy as np
+import pytest
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+
+import design_tables  # noqa: E402
+import srdc_float as flt  # noqa: E402
+import srdc_model as model  # noqa: E402
+
+SYNC = 0xA3D6
+
+TARGETS = [
+    {"h0": 40, "h1": 22, "h2": 6, "g1": 12, "g2": 4, "p1": 6, "p2": -3},
+    {"h0": 36, "h1": 18, "h2": 5, "g1": 10, "g2": -3, "p1": -4, "p2": 2},
+]
+
+
+def plain(targets):
+    return [dict(t, p1=0, p2=0) for t in targets]
+
+
+def ideal_samples(bits, targets):
+    """Noise-free equalizer output of bits [N + 2, 2], the first two rows
+    being the columns before step 0."""
+    level = 2 * np.asarray(bits) - 1
+    y = []
+    for track in range(2):
+        tap = targets[track]
+        own = level[:, track]
+        other = level[:, 1 - track]
+        y.append(tap["h0"] * own[2:] + tap["h1"] * own[1:-1] + tap["h2"] * own[:-2] + tap["g1"] * other[1:-1] + tap["g2"] * other[:-2])
+    return y
+
+
+def start_state(bits):
+    return (bits[0][1] << 3) | (bits[0][0] << 2) | (bits[1][1] << 1) | bits[1][0]
+
+
+# Arithmetic helpers
+
+
+def test_modulo_compare():
+    assert model.better(0xFFFF, 0x0001)
+    assert not model.better(0x0001, 0xFFFF)
+    assert model.better(0x7FF0, 0x8010)
+    assert not model.better(5, 5)
+
+
+def test_init_state_from_sync_mark():
+    assert model.init_state(0b10, False) == 0b1100
+    assert model.init_state(0b01, False) == 0b0011
+    assert model.init_state(0b10, True) == 0b0100
+    assert model.init_state(0b11, True) == 0b0101
+
+
+# ACS, worked by hand
+
+
+def test_acs_first_step_by_hand():
+    targets = [{"h0": 10, "h1": 0, "h2": 0, "g1": 0, "g2": 0, "p1": 0, "p2": 0}] * 2
+    out = model.acs([10], [-10], [False], True, False, 0, targets)
+
+    # State 1 (track 0 at +1, track 1 at -1) fits exactly and comes from state 0
+    assert out["pm"][0, 1] == 0
+    assert out["dec"][0, 1] == 0
+    assert out["rdec"][0, 1] == 1
+    assert out["dm"][0, 1] == 4095
+
+    # Every other state misses by 20 on one or both tracks
+    assert out["pm"][0, 0] == 400
+    assert out["pm"][0, 3] == 400
+    assert out["pm"][0, 2] == 800
+    assert out["pm"][0, 5] == 4096
+    assert out["best"][0] == 1
+
+
+def test_acs_ties_go_to_lower_choice():
+    targets = [{key: 0 for key in model.TARGET_KEYS}] * 2
+    out = model.acs([0, 0], [0, 0], [False, False], False, False, 0, targets)
+    assert np.all(out["dec"] == 0)
+    assert np.all(out["rdec"] == 1)
+    assert np.all(out["dm"] == 0)
+    assert np.all(out["best"] == 0)
+
+
+def test_acs_noise_prediction_by_hand():
+    # One track only matters here. With h0 = 8 and y = 8 + 4 then 8 + 4,
+    # the surviving all-ones path stores noise 4, and at step 1 the
+    # predictor p1 = 16 (one half) takes 2 off the residual.
+    targets = [
+        {"h0": 8, "h1": 0, "h2": 0, "g1": 0, "g2": 0, "p1": 16, "p2": 0},
+        {key: 0 for key in model.TARGET_KEYS},
+    ]
+    out = model.acs([12, 12], [0, 0], [False, False], True, True, 0b0101, targets)
+    assert out["pm"][0, 0b0101] == 16
+    assert out["pm"][1, 0b0101] == 16 + 4
+
+
+def test_erased_step_costs_nothing():
+    rng = np.random.default_rng(3)
+    y0 = rng.integers(-60, 60, 6)
+    y1 = rng.integers(-60, 60, 6)
+    erase = np.array([False, False, True, False, False, False])
+    out = model.acs(y0, y1, erase, False, False, 0, TARGETS)
+    before = out["pm"][1]
+    for state in range(16):
+        preds = [x * 4 + (state >> 2) for x in range(4)]
+        assert out["pm"][2, state] == min(before[p] for p in preds)
+
+
+# Noise-free decoding
+
+
+@pytest.mark.parametrize("first, steps", [(True, 1152), (False, 1152), (True, 300), (False, 300), (False, 65), (True, 5)])
+def test_noise_free_two_track(first, steps):
+    rng = np.random.default_rng(steps + first)
+    bits = rng.integers(0, 2, (steps + 2, 2))
+    y = ideal_samples(bits, TARGETS)
+    erase = np.zeros(steps, dtype=bool)
+    out = model.detect_segment(y[0], y[1], erase, first, False, start_state(bits), TARGETS, 3)
+    start, count = model.body_range(steps, first)
+    assert out.shape == (count, 2)
+    assert np.array_equal(out >> 7, bits[2 + start : 2 + start + count])
+    assert np.all(((out >> 6) & 1) == 0)
+
+
+def test_noise_free_conventional():
+    rng = np.random.default_rng(11)
+    steps = 1100
+    bits = rng.integers(0, 2, (steps + 2, 2))
+    bits[:, 1] = 0
+    targets = [dict(TARGETS[0], g1=0, g2=0), {key: 0 for key in model.TARGET_KEYS}]
+    y = ideal_samples(bits, targets)
+    out = model.detect_segment(y[0], np.zeros(steps), np.zeros(steps, bool), True, True, start_state(bits), targets, 0)
+    assert np.array_equal(out[:, 0] >> 7, bits[2:1026, 0])
+    assert np.all(out[:, 1] == 0)
+
+
+def test_erased_columns_flagged_with_zero_llr():
+    rng = np.random.default_rng(12)
+    steps = 400
+    bits = rng.integers(0, 2, (steps + 2, 2))
+    y = ideal_samples(bits, TARGETS)
+    erase = np.zeros(steps, dtype=bool)
+    erase[100:140] = True
+    out = model.detect_segment(y[0], y[1], erase, True, False, start_state(bits), TARGETS, 0)
+    assert np.all(out[100:140] & 0x7F == 0x40)
+    assert np.all(out[:100] & 0x40 == 0)
+    assert np.array_equal(out[140:] >> 7, bits[142:])
+
+
+# Independent checks on short noisy segments
+
+
+def brute_force_ml(y, init, targets):
+    """Exhaustive minimum-metric bit sequence (no noise prediction)."""
+    steps = len(y[0])
+    best = None
+    best_metric = None
+    prev = [(init >> 2) & 3, init & 3]
+    for seq in itertools.product(range(4), repeat=steps):
+        cols = prev + list(seq)
+        metric = 0
+        for k in range(steps):
+            for track in range(2):
+                tap = targets[track]
+                lvl = [2 * ((cols[k + 2 - d] >> track) & 1) - 1 for d in range(3)]
+                oth = [2 * ((cols[k + 2 - d] >> (1 - track)) & 1) - 1 for d in range(3)]
+                ideal = tap["h0"] * lvl[0] + tap["h1"] * lvl[1] + tap["h2"] * lvl[2] + tap["g1"] * oth[1] + tap["g2"] * oth[2]
+                r = int(np.clip(y[track][k] - ideal, -64, 63))
+                metric += r * r
+        if best_metric is None or metric < best_metric:
+            best, best_metric = seq, metric
+    return np.array([[(c >> t) & 1 for t in range(2)] for c in best])
+
+
+@pytest.mark.parametrize("seed", range(4))
+def test_viterbi_matches_exhaustive_search(seed):
+    rng = np.random.default_rng(100 + seed)
+    steps = 7
+    targets = plain(TARGETS)
+    bits = rng.integers(0, 2, (steps + 2, 2))
+    y = [v + rng.integers(-30, 31, steps) for v in ideal_samples(bits, targets)]
+    init = start_state(bits)
+    out = model.detect_segment(y[0], y[1], np.zeros(steps, bool), True, False, init, targets, 0)
+    assert np.array_equal(out >> 7, brute_force_ml(y, init, targets))
+
+
+@pytest.mark.parametrize("conv", [False, True])
+def test_modulo_metrics_match_unbounded_metrics(conv):
+    # Small taps keep every residual inside 7 bits, so with no prediction the
+    # 16-bit modulo ACS must decide exactly as the floating-point ACS, over a
+    # segment long enough to wrap the metrics.
+    rng = np.random.default_rng(7 + conv)
+    steps = 1152
+    small = {"h0": 12, "h1": 5, "h2": 2, "g1": 3, "g2": 1, "p1": 0, "p2": 0}
+    targets = [small, dict(small, h1=4, g2=-2)]
+    if conv:
+        targets = [dict(small, g1=0, g2=0), {key: 0 for key in model.TARGET_KEYS}]
+    bits = rng.integers(0, 2, (steps + 2, 2))
+    y = [v + rng.integers(-12, 13, steps) for v in ideal_samples(bits, targets)]
+    erase = rng.random(steps) < 0.02
+    fixed = model.acs(y[0], y[1], erase, False, conv, 0, targets)
+    real = flt.acs(y[0], y[1], erase, False, conv, 0, targets)
+    assert fixed["pm"].max() > 0 and np.any(np.diff(fixed["pm"][:, 0]) < 0)
+    states = model.REAL_STATES if conv else np.arange(16)
+    assert np.array_equal(fixed["dec"][:, states], real["dec"][:, states])
+    assert np.array_equal(fixed["best"], real["best"])
+    assert np.array_equal(fixed["dm"][:, states], np.minimum(4095, real["dm"][:, states]).astype(np.int64))
+
+
+def test_batched_streams_match_single_streams():
+    rng = np.random.default_rng(31)
+    lengths = [200, 137, 65]
+    targets = [TARGETS, list(reversed(TARGETS)), [dict(t, p1=-7) for t in TARGETS]]
+    ys = [[rng.integers(-90, 90, n) for n in lengths] for _ in range(2)]
+    erase = [rng.random(n) < 0.05 for n in lengths]
+    first = [True, False, False]
+    batch = model.acs_batch(ys[0], ys[1], erase, first, False, [5, 0, 0], targets)
+    for i, n in enumerate(lengths):
+        single = model.acs(ys[0][i], ys[1][i], erase[i], first[i], False, 5 if first[i] else 0, targets[i])
+        for key in single:
+            assert np.array_equal(batch[key][i, :n], single[key])
+
+
+def reference_reliability(acs_out, steps):
+    """Direct reading of the traceback rules, one competitor at a time."""
+    dec = acs_out["dec"]
+    bits = np.zeros((steps, 2), dtype=np.int64)
+    rel = np.full((steps, 2), 4095)
+    for block in range((steps + 63) // 64):
+        e = min(64 * block + 128, steps) - 1
+        path = [0] * steps
+        s = int(acs_out["best"][e])
+        for m in range(e, -1, -1):
+            path[m] = s
+            s = int(dec[m, s]) * 4 + (s >> 2)
+        for c in range(64 * block, min(64 * block + 64, steps)):
+            bits[c] = [path[c] & 1, path[c] >> 1 & 1]
+            for m in range(c + 1, min(c + 16, e) + 1):
+                s = path[m]
+                comp = int(acs_out["rdec"][m, s]) * 4 + (s >> 2)
+                for step in range(m - 1, c, -1):
+                    comp = int(dec[step, comp]) * 4 + (comp >> 2)
+                for track in range(2):
+                    if (comp >> track & 1) != bits[c, track]:
+                        rel[c, track] = min(rel[c, track], int(acs_out["dm"][m, s]))
+    return bits, rel
+
+
+@pytest.mark.parametrize("first", [True, False])
+def test_reliability_matches_direct_reading(first):
+    rng = np.random.default_rng(21 + first)
+    steps = 300
+    bits = rng.integers(0, 2, (steps + 2, 2))
+    y = [v + rng.integers(-40, 41, steps) for v in ideal_samples(bits, TARGETS)]
+    erase = np.zeros(steps, bool)
+    out = model.acs(y[0], y[1], erase, first, False, start_state(bits), TARGETS)
+    want_bits, want_rel = reference_reliability(out, steps)
+    got_bits, got_rel = model.reliabilities(out, steps)
+    assert np.array_equal(got_bits, want_bits)
+    assert np.array_equal(got_rel, want_rel)
+    assert want_rel.min() < 4095
+
+    shift = 4
+    body = model.traceback(out, steps, first, False, shift, erase)
+    start, count = model.body_range(steps, first)
+    q = np.minimum(31, want_rel[start : start + count] >> shift)
+    llr = np.where(want_bits[start : start + count] == 1, q, -q)
+    assert np.array_equal(body, (want_bits[start : start + count] << 7) | (llr & 0x3F))
+
+
+# Equalizer
+
+
+def test_equalizer_taps_and_rounding():
+    length = 20
+    x0 = np.zeros(length + 8, dtype=np.int64)
+    x1 = np.zeros(length + 8, dtype=np.int64)
+    x0[8 + 10] = 3
+    x1[8 + 4] = -1
+    coef = np.zeros((2, 2, 12), dtype=np.int64)
+    coef[0][0][6] = 256
+    coef[0][1][6] = 128
+    coef[1][0][2] = 128
+    y = model.equalize(x0, x1, np.arange(length), coef)
+    assert y[0][10] == 3
+    assert y[0][4] == 0
+    assert y[1][6] == 2
+    assert np.count_nonzero(y[0]) == 1
+    assert np.count_nonzero(y[1]) == 1
+
+
+def test_equalizer_history_tail_and_saturation():
+    length = 10
+    x0 = np.full(length + 8, 100, dtype=np.int64)
+    x1 = np.zeros(length + 8, dtype=np.int64)
+    x0[:8] = np.arange(-8, 0)
+    coef = np.zeros((2, 2, 12), dtype=np.int64)
+    coef[0][0][11] = 256
+    coef[1][0][0] = 511
+    y = model.equalize(x0, x1, np.arange(length), coef)
+    assert list(y[0][:6]) == [-5, -4, -3, -2, -1, 100]
+    assert list(y[1][:4]) == [127] * 4
+    assert list(y[1][4:]) == [0] * 6
+
+
+def test_segment_parts():
+    length = 2 * 1024 + 10
+    assert model.num_segments(length) == 3
+    assert model.segment_parts(length, 0) == (0, 0, 1024, 1088)
+    assert model.segment_parts(length, 1) == (960, 1024, 2048, 2058)
+    assert model.segment_parts(length, 2) == (1984, 2048, 2058, 2058)
+    assert model.segment_parts(1024, 0) == (0, 0, 1024, 1024)
+
+
+# Output stream
+
+
+def test_packetize_two_track_partial_beat():
+    out = np.arange(10).reshape(5, 2) + 0x80
+    beats = model.packetize(out, 0x1234, 0x04, False)
+    assert len(beats) == 2
+    assert beats[0] == (0x8786858483828180, 0xFF, 0, 0x1234)
+    assert beats[1] == (0x8988, 0x03, 1, 0x041234)
+    assert model.format_beat(beats[1]) == "0000000000008988 03 1 041234"
+
+
+def test_packetize_conventional_empty_and_overflow():
+    out = np.array([[0xA1, 0], [0x21, 0], [0xBF, 0], [0x1F, 0]])
+    beats = model.packetize(out, 7, 0, True)
+    assert beats == [(0x001F00BF002100A1, 0x55, 1, 7)]
+    assert model.packetize(np.zeros((0, 2)), 9, 0x01, False) == [(0, 0, 1, 0x010009)]
+    cut = model.packetize(np.full((12, 2), 0x80), 3, 0x08, False, overflow_cut=5)
+    assert [b[1] for b in cut] == [0xFF, 0x03, 0x00]
+    assert [b[2] for b in cut] == [0, 0, 1]
+    assert cut[-1][3] == 0x080003
+
+
+# Against the plant
+
+
+@pytest.fixture(scope="module")
+def tables():
+    path = design_tables.default_path()
+    if not path.exists():
+        pytest.fail(f"{path.name} is missing, run design_tables.py")
+    return design_tables.load(path)
+
+
+def plant_sector(mode, length, offset, snr, seed):
+    rng = np.random.default_rng(seed)
+    tracks = 1 if mode == flt.MODE_CONV else 2
+    data = rng.integers(0, 2, (tracks, length + 8))
+    data[:, :8] = [(SYNC >> (7 - i)) & 1 for i in range(8)]
+    islands = flt.media(length + 8, mode, rng, data)
+    x = flt.lanes(islands, mode, offset, snr, rng)
+    return x, data[:, 8:].T
+
+
+def test_tables_fit_their_fields(tables):
+    assert tables["generated"].startswith("Generated by dv/model/design_tables.py")
+    for name in ("dual", "srtr", "conv"):
+        bins = tables["sets"][name]["bins"]
+        assert len(bins) == 16
+        for entry in bins:
+            coef = np.array(entry["coef"])
+            assert coef.shape == (2, 2, 12)
+            assert coef.min() >= -512 and coef.max() <= 511
+            for tap in entry["target"]:
+                assert all(-64 <= tap[key] <= 63 for key in ("h0", "h1", "h2", "g1", "g2"))
+                assert -32 <= tap["p1"] <= 31 and -32 <= tap["p2"] <= 31
+
+
+def test_dual_reader_fixed_and_float_agree_at_high_snr(tables):
+    bins = tables["sets"]["dual"]["bins"]
+    length = 2100
+    x, truth = plant_sector(flt.MODE_DUAL, length, 0.0, 30.0, 5)
+    erase = np.zeros(length + 8, bool)
+    banks = [1, 1, 1]
+    fixed = model.detect_sector(x[0], x[1], erase, length, 2, bins, banks, SYNC, 4)
+    bits, _ = flt.detect_sector(x[0], x[1], erase, length, 2, [b["float"] for b in bins], banks, model.init_state(SYNC, False))
+    hard = fixed >> 7
+    assert np.mean(hard != truth) < 1e-3
+    assert np.mean(bits != truth) < 1e-3
+    assert np.mean(hard != bits) < 1e-3
+
+
+def test_conventional_sector_decodes_at_high_snr(tables):
+    bins = tables["sets"]["conv"]["bins"]
+    length = 1500
+    x, truth = plant_sector(flt.MODE_CONV, length, 0.0, 40.0, 6)
+    erase = np.zeros(length + 8, bool)
+    out = model.detect_sector(x[0], x[1], erase, length, 0, bins, [1, 1], SYNC, 4)
+    assert np.mean((out[:, 0] >> 7) != truth[:, 0]) < 1e-2
+    assert np.all(out[:, 1] == 0)
+
+
+# Front end
+
+
+def quiet_cfg(**fields):
+    cfg = dict(model.FE_RESET, bl_shift=0, gain_shift=0, guard=0)
+    cfg.update(fields)
+    return cfg
+
+
+def afe_from_samples(r0, r1=None):
+    r0 = np.asarray(r0, dtype=np.int64)
+    r1 = np.zeros_like(r0) if r1 is None else np.asarray(r1, dtype=np.int64)
+    return np.stack([r0.reshape(-1, 4), r1.reshape(-1, 4)])
+
+
+def test_ingress_unity_gain_and_asymmetry():
+    x = np.array([100, -100, 5, -128] * 4)
+    z, flag, frozen = model.ingress(afe_from_samples(x), quiet_cfg(), 2, 0)
+    assert list(z[0][:4]) == [100, -100, 5, -128]
+    z, _, _ = model.ingress(afe_from_samples(x), quiet_cfg(asym=16), 2, 0)
+    assert list(z[0][:3]) == [100 - 9, -100 - 9, 5]
+    assert flag[0][3] and not flag[0][2]
+    assert frozen[0]
+
+
+def test_ingress_zero_before_run_start():
+    x = np.full(24, 20)
+    z, _, _ = model.ingress(afe_from_samples(x), quiet_cfg(), 2, 2)
+    assert np.all(z[0][:8] == 0) and np.all(z[0][8:] == 20)
+
+
+def test_baseline_update_lands_eight_clocks_later():
+    # Every clock of 10s gives Eb = 4 * (10 - 48) = -152, which moves B by
+    # -152 at bl_shift 8, so floor(B / 256) turns -1 after the first update.
+    x = np.full(4 * 12, 10)
+    z, _, _ = model.ingress(afe_from_samples(x), quiet_cfg(bl_shift=8), 2, 0)
+    per_clock = z[0].reshape(-1, 4)[:, 0]
+    assert list(per_clock[:8]) == [10] * 8
+    assert per_clock[8] == 11
+
+
+def test_gain_loop_and_freeze():
+    x = np.full(4 * 12, 60)
+    z, _, _ = model.ingress(afe_from_samples(x), quiet_cfg(gain_shift=6), 2, 0)
+    per_clock = z[0].reshape(-1, 4)[:, 0]
+    assert per_clock[7] == 60 and per_clock[8] < 60
+
+    # A saturated sample on reader 1 freezes both loops in dual-reader mode only
+    r1 = np.zeros(4 * 12, dtype=np.int64)
+    r1[::4] = 127
+    for mode, moved in ((2, False), (0, True)):
+        z, _, frozen = model.ingress(afe_from_samples(x, r1), quiet_cfg(gain_shift=6), mode, 0)
+        assert np.all(frozen) != moved
+        assert (z[0].reshape(-1, 4)[8, 0] < 60) == moved
+
+
+def test_erasure_guard_and_asperity():
+    x = np.zeros(32, dtype=np.int64)
+    x[5] = -128
+    _, flag, _ = model.ingress(afe_from_samples(x), quiet_cfg(guard=3), 2, 0)
+    assert list(np.nonzero(flag[0])[0]) == [5, 6, 7, 8]
+
+    x = np.full(32, 100)
+    _, flag, _ = model.ingress(afe_from_samples(x), quiet_cfg(ta_shift=0, ta_thresh=99), 2, 0)
+    assert np.all(flag[0])
+    _, flag, _ = model.ingress(afe_from_samples(x), quiet_cfg(ta_shift=0, ta_thresh=100), 2, 0)
+    assert not np.any(flag[0])
+
+
+def test_interpolator_reproduces_samples_and_cubics():
+    z = np.array([3, -7, 20, 11, -4, 9])
+    flags = np.zeros(6, dtype=bool)
+    assert model.interpolate(z, flags, 2, 0) == (20, False)
+
+    # Catmull-Rom is exact on a quadratic
+    q = np.array([(n - 2) ** 2 for n in range(8)])
+    y, _ = model.interpolate(q, np.zeros(8, bool), 3, 128)
+    assert y == round(1.5**2)
+    flags[4] = True
+    assert model.interpolate(z, flags, 2, 0)[1]
+    assert not model.interpolate(z, flags, 1, 0)[1]
+
+
+def unit_stream(bits, pad=0):
+    """Samples of +1 and -1 that leave the timing loop idle, since the
+    Mueller-Muller error of such a stream is zero."""
+    return np.concatenate([2 * np.asarray(bits) - 1, -np.ones(pad, dtype=np.int64)])
+
+
+def marked_stream(mark, position, total, rng, spacing=1):
+    bits = rng.integers(0, 2, total)
+    bits[position - 40 : position + 1] = 0
+    for i in range(16):
+        bits[position - (15 - i) * spacing] = (mark >> (15 - i)) & 1
+    return bits
+
+
+def test_nco_example_instants():
+    afe = afe_from_samples(np.zeros(4 * 40, dtype=np.int64))
+    cfg = quiet_cfg(nco_step=0x4CCCCD, sync_win_start=64, sync_win_len=16)
+    out = model.frontend_sector(afe, cfg, 2, 10)
+    first = out["instants"][:7]
+    assert first[:4] == [(0, 0), (1, 51), (2, 102), (3, 153)]
+    assert [n for n, _ in first[4:7]] == [4, 6, 7]
+
+
+@pytest.mark.parametrize("position", [101, 102, 103, 104])
+def test_sync_mark_found_at_every_position_of_a_clock(position):
+    rng = np.random.default_rng(position)
+    mark = 0xA3C5
+    bits = marked_stream(mark, position, 400, rng)
+    x0 = unit_stream(bits)
+    x1 = -x0
+    cfg = quiet_cfg(sync_pattern=mark, sync_tol=0, sync_win_start=64, sync_win_len=96)
+    out = model.frontend_sector(afe_from_samples(x0, x1), cfg, 2, 100)
+    assert out["sync_found"] and out["ks"] == position
+    assert list(out["x0"]) == list(x0[position - 7 : position + 101])
+    assert list(out["x1"]) == list(x1[position - 7 : position + 101])
+    assert out["qe"] == (position + 100) // 4
+    assert out["status"] == 0
+
+
+def test_sync_tolerance_and_window():
+    rng = np.random.default_rng(1)
+    mark = 0xA3C5
+    bits = marked_stream(mark, 150, 400, rng)
+    bits[140] ^= 1
+    bits[145] ^= 1
+    x0 = unit_stream(bits)
+    found = model.frontend_sector(afe_from_samples(x0), quiet_cfg(sync_pattern=mark, sync_tol=2, sync_win_start=64, sync_win_len=96), 2, 50)
+    assert found["ks"] == 150
+    strict = model.frontend_sector(afe_from_samples(x0), quiet_cfg(sync_pattern=mark, sync_tol=1, sync_win_start=64, sync_win_len=96), 2, 50)
+    assert not strict["sync_found"]
+    assert strict["status"] == model.ST_SYNC_MISS
+
+    # The nominal extent decides the end of a missed sector
+    nominal = (128 + 16 + 50) * 1
+    assert strict["qe"] == max(-(-max(nominal, 160) // 4) - 1, 0)
+    outside = model.frontend_sector(afe_from_samples(x0), quiet_cfg(sync_pattern=mark, sync_tol=2, sync_win_start=64, sync_win_len=86), 2, 50)
+    assert not outside["sync_found"]
+
+
+def test_srtr_mark_on_every_second_sample():
+    rng = np.random.default_rng(2)
+    mark = 0x5A3C
+    bits = marked_stream(mark, 180, 600, rng, spacing=2)
+    x0 = unit_stream(bits)
+    cfg = quiet_cfg(sync_pattern=mark, sync_tol=0, sync_win_start=64, sync_win_len=200)
+    out = model.frontend_sector(afe_from_samples(x0), cfg, 1, 40)
+    assert out["ks"] == 180
+    assert list(out["x0"]) == list(x0[182 - 16 : 182 + 80 : 2])
+    assert list(out["x1"]) == list(x0[183 - 16 : 183 + 80 : 2])
+    assert out["qe"] == (180 + 2 * 40 + 1) // 4
+
+
+def test_conventional_lane_one_zero_and_abort():
+    rng = np.random.default_rng(3)
+    mark = 0xA3C5
+    bits = marked_stream(mark, 120, 400, rng)
+    x0 = unit_stream(bits)
+    cfg = quiet_cfg(sync_pattern=mark, sync_tol=0, sync_win_start=64, sync_win_len=96)
+    out = model.frontend_sector(afe_from_samples(x0, x0), cfg, 0, 100)
+    assert np.all(out["x1"] == 0)
+
+    # An abort in clock 40 keeps the columns whose sample came before sample 160
+    cut = model.frontend_sector(afe_from_samples(x0, x0), cfg, 0, 100, qa=40)
+    assert cut["length"] == 160 - 121
+    assert cut["status"] == model.ST_TRUNCATED
+    early = model.frontend_sector(afe_from_samples(x0, x0), cfg, 0, 100, qa=25)
+    assert early["length"] == 0 and early["status"] == model.ST_TRUNCATED
+    late = model.frontend_sector(afe_from_samples(x0, x0), cfg, 0, 100, qa=80)
+    assert late["length"] == 100 and late["status"] == 0
+
+
+def test_bank_entry_words_round_trip(tables):
+    entry = tables["sets"]["srtr"]["bins"][7]
+    words = model.encode_entry(entry)
+    assert words == entry["words"]
+    back = model.decode_entry(words)
+    assert np.array_equal(back["coef"], np.array(entry["coef"]))
+    assert back["target"] == entry["target"]
+    assert words[28:] == [0, 0, 0, 0]
+
+    # Coefficient 1 of the entry sits in bits 25:16 of word 0
+    assert (words[0] >> 16) & 0x3FF == entry["coef"][0][0][1] & 0x3FF
+
+
+# Sequencer and the run entry
+
+
+def write_stimulus(directory, afe, gate, descs, writes):
+    records = np.zeros((afe.shape[1], 9), dtype=np.int64)
+    records[:, 0:4] = afe[0]
+    records[:, 4:8] = afe[1]
+    records[:, 8] = gate
+    records.astype(np.int8).tofile(directory / "afe.bin")
+    with open(directory / "desc.txt", "w") as handle:
+        for d in descs:
+            handle.write(f"{d['clock']} {d['tag']} {d['mode']} {d['length']} {d['bank_auto']} {d['bank_init']} {d['lms_en']} {d['last']}\n")
+    with open(directory / "apb.txt", "w") as handle:
+        for clock, addr, data in writes:
+            handle.write(f"{clock} {addr:04x} {data:08x}\n")
+
+
+def descriptor(clock, tag, length=300, last=1, mode=2, bank=0):
+    return {"clock": clock, "tag": tag, "mode": mode, "length": length, "bank_auto": 0, "bank_init": bank, "lms_en": 0, "last": last}
+
+
+def gate_window(clocks, rise, fall):
+    gate = np.zeros(clocks, dtype=bool)
+    gate[rise:fall] = True
+    return gate
+
+
+def test_back_to_back_sectors_follow_the_extent():
+    afe = np.zeros((2, 700, 4), dtype=np.int64)
+    gate = gate_window(700, 100, 650)
+    packets = model.sequence(afe, gate, [descriptor(3, 7, last=0), descriptor(4, 8, last=1)], [])
+    assert [p["desc"]["tag"] for p in packets] == [7, 8]
+    assert packets[0]["start"] == 101
+    nominal = 128 + 16 + 300
+    qe = -(-nominal // 4) - 1
+    assert packets[0]["fe"]["qe"] == qe
+    assert packets[1]["start"] == 101 + qe + 21
+    assert all(p["fe"]["status"] == model.ST_SYNC_MISS for p in packets)
+
+    # The gate held high past a last sector starts nothing more
+    assert len(model.sequence(afe, gate, [descriptor(3, 7, last=1), descriptor(4, 8, last=1)], [])) == 1
+
+
+def test_gate_fall_truncates_and_abandons_the_read():
+    afe = np.zeros((2, 900, 4), dtype=np.int64)
+    gate = gate_window(900, 100, 300)
+    descs = [descriptor(3, 20, last=0), descriptor(4, 21, last=0), descriptor(5, 22, last=1)]
+    packets = model.sequence(afe, gate, descs, [])
+    assert [p["desc"]["tag"] for p in packets] == [20, 21, 22]
+    assert packets[1]["fe"]["status"] == model.ST_TRUNCATED | model.ST_SYNC_MISS
+    assert packets[2]["retired"] and packets[2]["status"] == model.ST_ABANDONED
+
+
+def test_late_descriptor_pairs_or_is_retired():
+    afe = np.zeros((2, 900, 4), dtype=np.int64)
+    gate = gate_window(900, 100, 800)
+    packets = model.sequence(afe, gate, [descriptor(140, 5)], [])
+    assert packets[0]["qv"] == 140 + 2 - 101
+
+    # A descriptor taken in the clock of the rise is late by one clock
+    packets = model.sequence(afe, gate, [descriptor(100, 5)], [])
+    assert packets[0]["qv"] == 1
+
+    # Gate up and down with an empty queue, then a read's descriptors arrive
+    gate = gate_window(900, 100, 120)
+    packets = model.sequence(afe, gate, [descriptor(300, 30, last=0), descriptor(301, 31, last=1)], [])
+    assert [(p["desc"]["tag"], p["status"]) for p in packets] == [(30, model.ST_DESC_LATE), (31, model.ST_ABANDONED)]
+
+    # Taken in the clock before the fall is too late as well
+    gate = gate_window(900, 100, 150)
+    packets = model.sequence(afe, gate, [descriptor(149, 40)], [])
+    assert packets[0]["retired"] and packets[0]["status"] == model.ST_DESC_LATE
+
+
+def register_writes(entry_words, bank, cfg, clock=0):
+    writes = []
+    for word, value in enumerate(entry_words):
+        writes.append((clock + word, 0x1000 + bank * 0x80 + 4 * word, value))
+    clock += len(entry_words)
+    writes.append((clock, 0x0008, 0x2))
+    fields = {addr: 0 for addr in model.REG_FE}
+    for addr, layout in model.REG_FE.items():
+        for name, low, width in layout:
+            fields[addr] |= (cfg[name] & ((1 << abs(width)) - 1)) << low
+    for i, (addr, value) in enumerate(fields.items()):
+        writes.append((clock + 1 + i, addr, value))
+    return writes
+
+
+def test_run_decodes_a_plant_sector(tmp_path, tables):
+    rng = np.random.default_rng(8)
+    length = 1500
+    mode = flt.MODE_DUAL
+    cfg = dict(model.FE_RESET, **model.DET_RESET)
+    cfg.update(gain_shift=0, nco_step=0x4CCCCD, acq_kp_shift=0, acq_ki_shift=5, trk_kp_shift=2, trk_ki_shift=9, sync_pattern=0xA3C5, sync_win_start=120, sync_win_len=96)
+    data = rng.integers(0, 2, (2, length))
+    written = flt.sector_bits(data, cfg["preamble_len"], cfg["sync_pattern"], 80, rng)
+    islands = flt.media(written.shape[1], mode, rng, written)
+    sector = flt.afe_sector(islands, mode, 1.2, 0.001, 0.0, 30.0, rng, start_nm=1.0)
+
+    rise = 60
+    afe = np.concatenate([np.zeros((2, rise + 1, 4), dtype=np.int64), sector], axis=1)
+    gate = gate_window(afe.shape[1], rise, afe.shape[1])
+    entry = tables["sets"]["dual"]["bins"][1]
+    writes = register_writes(entry["words"], 3, cfg)
+    write_stimulus(tmp_path, afe, gate, [descriptor(5, 0x1234, length=length, bank=3)], writes)
+    assert model.main(["run", str(tmp_path)]) == 0
+
+    lines = (tmp_path / "expected.txt").read_text().split()
+    beats = [tuple(int(v, 16) for v in lines[i : i + 4]) for i in range(0, len(lines), 4)]
+    assert len(beats) == length // 4
+    assert beats[-1][2] == 1 and beats[-1][3] == 0x1234
+    hard = np.array([[(b[0] >> (16 * i + 8 * t + 7)) & 1 for t in range(2)] for b in beats for i in range(4)])
+    assert np.mean(hard != data.T) < 0.05
+
+    # The same sector straight through the functions
+    fe = model.frontend_sector(sector, cfg, mode, length)
+    out = model.detect_sector(fe["x0"], fe["x1"], fe["erase"], length, mode, [model.decode_entry(entry["words"])], [0, 0], cfg["sync_pattern"], 4)
+    assert model.packetize(out, 0x1234, 0, False) == beats
+
+
+def test_run_fails_on_what_it_cannot_model(tmp_path):
+    afe = np.zeros((2, 400, 4), dtype=np.int64)
+    gate = gate_window(400, 50, 400)
+    desc = dict(descriptor(3, 1), lms_en=1)
+    write_stimulus(tmp_path, afe, gate, [desc], [])
+    assert model.main(["run", str(tmp_path)]) != 0
+    write_stimulus(tmp_path, afe, gate, [descriptor(3, 1)], [(10, 0x0008, 1)])
+    assert model.main(["run", str(tmp_path)]) != 0
