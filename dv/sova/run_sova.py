@@ -1,0 +1,80 @@
+#!/usr/bin/env python3
+"""Build the srdc_sova testbench, run every case and check it against the model."""
+
+import argparse
+import json
+import os
+import subprocess
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.normpath(os.path.join(HERE, "..", ".."))
+
+
+def run(command, **kwargs):
+    print("+", " ".join(command), flush=True)
+    return subprocess.run(command, **kwargs).returncode
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", default=os.path.join(ROOT, "build", "sova"))
+    parser.add_argument("--seed", type=int, default=2026)
+    args = parser.parse_args()
+    cases = os.path.join(args.build, "cases")
+    obj = os.path.join(args.build, "obj")
+
+    generate = [sys.executable, os.path.join(HERE, "gen_sova_cases.py"), cases, "--seed", str(args.seed)]
+    if run(generate) != 0:
+        print("case generation failed")
+        return 1
+
+    with open(os.path.join(ROOT, "rtl", "srdc_sova.f")) as f:
+        sources = [os.path.join(ROOT, line.strip()) for line in f if line.strip()]
+    build = [
+        "verilator", "--binary", "--assert", "--x-assign", "unique", "--x-initial", "unique",
+        "-Wno-fatal", "-Wno-lint", "-Wno-style",
+        "-I" + os.path.join(ROOT, "rtl"), "--top-module", "tb_srdc_sova",
+        "--Mdir", obj, "-o", "tb_srdc_sova", "-j", "4",
+        *sources, os.path.join(HERE, "tb_srdc_sova.sv"),
+    ]
+    if run(build, stdout=subprocess.DEVNULL) != 0:
+        print("testbench build failed")
+        return 1
+
+    failed = []
+    names = sorted(name[:-5] for name in os.listdir(cases) if name.endswith(".json"))
+    for index, name in enumerate(names):
+        with open(os.path.join(cases, name + ".json")) as f:
+            case = json.load(f)
+        out = os.path.join(args.build, name + ".out")
+        if os.path.exists(out):
+            os.remove(out)
+        sim = [
+            os.path.join(obj, "tb_srdc_sova"),
+            f"+steps={os.path.join(cases, name + '.steps')}",
+            f"+out={out}",
+            f"+seed={args.seed + index}",
+            "+verilator+rand+reset+2",
+            f"+verilator+seed+{args.seed + index + 1}",
+            f"+max_stall={case['max_stall']}",
+        ]
+        if case.get("hold_reader"):
+            sim.append("+hold_reader")
+        if run(sim) != 0:
+            failed.append(name)
+            continue
+        check = [sys.executable, os.path.join(HERE, "check_sova.py"), os.path.join(cases, name + ".json"), out]
+        if run(check) != 0:
+            failed.append(name)
+
+    if not names:
+        print("no cases ran")
+        return 1
+    summary = f"srdc_sova: {len(names) - len(failed)} of {len(names)} cases passed"
+    print(summary + (f", failed: {' '.join(failed)}" if failed else ""))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
