@@ -1,0 +1,322 @@
+// Unit testbench of srdc_eq2d, driven from a stimulus file and dumping every output beat
+module tb_eq;
+  import srdc_pkg::*;
+  import srdc_eq_pkg::*;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic flush = 1'b0;
+  logic fe_valid = 1'b0;
+  fe_beat_t fe_beat = '0;
+  ctx_t [NumSlots-1:0] ctx = '0;
+
+  logic bank_req;
+  logic bank_copy;
+  logic [BankAddrW-1:0] bank_addr;
+  logic bank_gnt;
+  logic [31:0] bank_rdata;
+
+  logic eq_valid;
+  eq_beat_t eq_beat;
+  seg_hdr_t eq_hdr;
+
+  always #1 clk = !clk;
+
+  srdc_eq2d dut (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .flush_i     (flush),
+      .fe_valid_i  (fe_valid),
+      .fe_beat_i   (fe_beat),
+      .ctx_i       (ctx),
+      .bank_req_o  (bank_req),
+      .bank_copy_o (bank_copy),
+      .bank_addr_o (bank_addr),
+      .bank_gnt_i  (bank_gnt),
+      .bank_rdata_i(bank_rdata),
+      .eq_valid_o  (eq_valid),
+      .eq_beat_o   (eq_beat),
+      .eq_hdr_o    (eq_hdr)
+  );
+
+  // Bank table port, granted at random
+  int unsigned bank_reads = 0;
+  logic [31:0] bank_mem[2][NumBanks*BankEntryWords];
+  int unsigned gnt_percent = 100;
+
+  always_ff @(posedge clk) begin
+    bank_gnt <= ($urandom_range(99) < gnt_percent);
+    if (bank_req && bank_gnt) begin
+      bank_reads <= bank_reads + 1;
+      bank_rdata <= bank_mem[bank_copy][bank_addr];
+    end else begin
+      bank_rdata <= $urandom;
+    end
+  end
+
+  // Signed fields are widened by hand before printing
+  function automatic int sx(logic [15:0] value, int width);
+    return int'(value << (16 - width)) << 16 >>> (32 - width);
+  endfunction
+
+  // Output dump
+  int out_fd;
+  int done_count = 0;
+  int done_offset = 0;
+  longint unsigned cycle = 0;
+  longint unsigned out_beats = 0;
+  int unsigned max_fill = 0;
+
+  // Clock of every data beat by sector tag, for the latency of each output beat
+  longint unsigned arrival[int][int];
+  int in_beat = 0;
+  int out_beat = 0;
+  int out_base = 0;
+  longint unsigned max_latency = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && 32'(dut.u_elastic_buf.fill) > max_fill) begin
+      max_fill <= 32'(dut.u_elastic_buf.fill);
+    end
+    if (rst_n && !flush && eq_valid) begin
+      out_beats <= out_beats + 1;
+      if (eq_beat.sos) begin
+        $fwrite(out_fd, "H %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", eq_hdr.empty,
+                eq_hdr.has_slot, eq_hdr.slot, eq_hdr.tag, eq_hdr.status, eq_hdr.seg_idx,
+                eq_hdr.first, eq_hdr.conv, eq_hdr.init_state, eq_hdr.llr_shift, eq_hdr.bank);
+        for (int t = 0; t < NumTracks; t++) begin
+          $fwrite(out_fd, " %0d %0d %0d %0d %0d %0d %0d", sx(16'(eq_hdr.target[t].h0), TapW), sx(
+                  16'(eq_hdr.target[t].h1), TapW), sx(16'(eq_hdr.target[t].h2), TapW), sx(
+                  16'(eq_hdr.target[t].g1), TapW), sx(16'(eq_hdr.target[t].g2), TapW), sx(
+                  16'(eq_hdr.target[t].p1), NpW), sx(16'(eq_hdr.target[t].p2), NpW));
+        end
+        $fwrite(out_fd, "\n");
+      end
+      $fwrite(out_fd, "O %0d %0d %0d %0d %0d", eq_beat.sos, eq_beat.eos, eq_beat.last,
+              eq_beat.ncol, eq_beat.status);
+      for (int c = 0; c < ColsPerBeat; c++) begin
+        $fwrite(out_fd, " %0d %0d %0d", sx(16'(eq_beat.col[c].y0), YW), sx(
+                16'(eq_beat.col[c].y1), YW), eq_beat.col[c].erase);
+      end
+      $fwrite(out_fd, "\n");
+      if (eq_beat.last) begin
+        done_count <= done_count + 1;
+      end
+
+      if (!eq_hdr.empty) begin
+        if (eq_beat.sos) begin
+          out_beat = 0;
+          out_base = eq_hdr.first ? 0 : int'(eq_hdr.seg_idx) * BodyBeats - WarmBeats;
+        end
+        // Body beats only, warm-up and tail columns are read again for a neighbour
+        if ((eq_hdr.first ? out_beat < BodyBeats : out_beat >= WarmBeats && out_beat < WarmBeats + BodyBeats)
+            && arrival.exists(
+                int'(eq_hdr.tag)
+            ) && arrival[int'(eq_hdr.tag)].exists(
+                out_base + out_beat
+            ) && cycle - arrival[int'(eq_hdr.tag)][out_base+out_beat] > max_latency) begin
+          max_latency = cycle - arrival[int'(eq_hdr.tag)][out_base+out_beat];
+        end
+        out_beat++;
+      end
+    end
+  end
+
+  // Sequencing trace for debugging, +trace_from=CYCLE
+  longint unsigned trace_from = 0;
+  initial void'($value$plusargs("trace_from=%d", trace_from));
+
+  always @(posedge clk) begin
+    if (trace_from != 0 && cycle >= trace_from) begin
+      $display(
+          "%0d st %0d seg %0d rd %0d wr %0d end %0d nb %0d fill %0d keep %0d/%0d fe %0d tok %0d",
+          cycle, dut.u_ctrl.state_q, dut.u_ctrl.seg_q, dut.u_ctrl.rd_pos_q, dut.u_ctrl.wr_count_i,
+          dut.u_ctrl.end_valid_i, dut.u_ctrl.end_i.nbeats, dut.u_elastic_buf.fill,
+          dut.u_ctrl.keep_valid_o, dut.u_ctrl.keep_ptr_o, fe_valid, dut.u_ctrl.tok_valid_o);
+      $display(
+          "    load %0d busy %0d spare v%0d p%0d seq %0d bank %0d cur %0d head v%0d seq %0d sec seq %0d req %0d gnt %0d",
+          dut.u_ctrl.load_start_o, dut.u_ctrl.load_busy_i, dut.u_ctrl.spare_valid_q,
+          dut.u_ctrl.spare_pend_q, dut.u_ctrl.spare_seq_q, dut.u_ctrl.spare_bank_q,
+          dut.u_ctrl.cur_set_q, dut.u_ctrl.sec_valid_i, dut.u_ctrl.sec_i.seq, dut.u_ctrl.sec_seq_q,
+          bank_req, bank_gnt);
+    end
+  end
+
+  // Stimulus
+  string stim_path;
+  string out_path;
+  string kind;
+  int stim_fd;
+  int code;
+  int total_sectors;
+  int sector_idx;
+  int slot;
+  int mode;
+  int bank_init;
+  int copy;
+  int llr_shift;
+  int sync_pattern;
+  int gap;
+  int value;
+  int flag[8];
+  int sample[3*ColsPerBeat];
+  longint unsigned first_beat_cycle;
+  longint unsigned last_beat_cycle;
+
+  task automatic idle(int clocks);
+    fe_valid = 1'b0;
+    repeat (clocks) @(negedge clk);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("stim=%s", stim_path) || !$value$plusargs("out=%s", out_path)) begin
+      $fatal(1, "usage: +stim=FILE +out=FILE");
+    end
+    stim_fd = $fopen(stim_path, "r");
+    out_fd  = $fopen(out_path, "w");
+    if (stim_fd == 0 || out_fd == 0) begin
+      $fatal(1, "cannot open %s or %s", stim_path, out_path);
+    end
+
+    // Bank table, both copies
+    code = $fscanf(stim_fd, "%s %d %d", kind, total_sectors, gnt_percent);
+    if (code != 3 || kind != "N") begin
+      $fatal(1, "bad stimulus header");
+    end
+    for (int c = 0; c < 2; c++) begin
+      for (int a = 0; a < NumBanks * BankEntryWords; a++) begin
+        code = $fscanf(stim_fd, "%h", value);
+        bank_mem[c][a] = value;
+      end
+    end
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    first_beat_cycle = 0;
+
+    forever begin
+      code = $fscanf(stim_fd, "%s", kind);
+      if (code != 1 || kind == "E") begin
+        break;
+      end
+
+      if (kind == "C") begin
+        code = $fscanf(
+            stim_fd,
+            "%d %d %d %d %d %d %h",
+            sector_idx,
+            slot,
+            mode,
+            bank_init,
+            copy,
+            llr_shift,
+            sync_pattern
+        );
+        fe_valid = 1'b0;
+        while (done_count + done_offset + NumSlots <= sector_idx) begin
+          @(negedge clk);
+        end
+        ctx[slot].desc.mode = mode_e'(mode);
+        ctx[slot].desc.bank_init = BankW'(bank_init);
+        ctx[slot].table_copy = 1'(copy);
+        ctx[slot].det.llr_shift = LlrShiftW'(llr_shift);
+        ctx[slot].fe.sync_pattern = SyncPatW'(sync_pattern);
+      end else if (kind == "B") begin
+        code = $fscanf(
+            stim_fd,
+            "%d %d %d %d %d %d %d %d %d %d",
+            gap,
+            flag[0],
+            flag[1],
+            flag[2],
+            flag[3],
+            flag[4],
+            flag[5],
+            flag[6],
+            flag[7],
+            value
+        );
+        for (int s = 0; s < 3 * ColsPerBeat; s++) begin
+          code = $fscanf(stim_fd, "%d", sample[s]);
+        end
+        if (gap > 0) begin
+          idle(gap);
+        end
+        fe_beat.hist = flag[0][0];
+        fe_beat.sos = flag[1][0];
+        fe_beat.eos = flag[2][0];
+        fe_beat.empty = flag[3][0];
+        fe_beat.ncol = NcolW'(flag[4]);
+        fe_beat.has_slot = flag[5][0];
+        fe_beat.slot = SlotW'(flag[6]);
+        fe_beat.tag = TagW'(flag[7]);
+        fe_beat.status = StatusW'(value);
+        for (int c = 0; c < ColsPerBeat; c++) begin
+          fe_beat.col[c].lane0 = SampleW'(sample[3*c]);
+          fe_beat.col[c].lane1 = SampleW'(sample[3*c+1]);
+          fe_beat.col[c].erase = sample[3*c+2][0];
+        end
+        if (first_beat_cycle == 0) begin
+          first_beat_cycle = cycle;
+        end
+        if (fe_beat.hist) begin
+          in_beat = 0;
+        end else if (!fe_beat.empty) begin
+          arrival[int'(fe_beat.tag)][in_beat] = cycle;
+          in_beat++;
+        end
+        fe_valid = 1'b1;
+        @(negedge clk);
+        last_beat_cycle = cycle;
+      end else if (kind == "W") begin
+        code = $fscanf(stim_fd, "%d %d %d", sector_idx, copy, bank_init);
+        fe_valid = 1'b0;
+        while (done_count + done_offset < sector_idx) begin
+          @(negedge clk);
+        end
+        for (int w = 0; w < BankEntryWords; w++) begin
+          code = $fscanf(stim_fd, "%h", value);
+          bank_mem[copy][bank_init*BankEntryWords+w] = value;
+        end
+      end else if (kind == "F" || kind == "R") begin
+        code = $fscanf(stim_fd, "%d %d", gap, value);
+        idle(gap);
+        $fwrite(out_fd, "%s\n", kind);
+        if (kind == "F") begin
+          flush = 1'b1;
+          @(negedge clk);
+          flush = 1'b0;
+        end else begin
+          rst_n = 1'b0;
+          repeat (3) @(negedge clk);
+          rst_n = 1'b1;
+        end
+        done_offset = value - done_count;
+      end else begin
+        $fatal(1, "bad stimulus line %s", kind);
+      end
+    end
+    fe_valid = 1'b0;
+
+    // Drain
+    for (int wait_clocks = 0; done_count + done_offset < total_sectors; wait_clocks++) begin
+      if (wait_clocks > 20000) begin
+        $fwrite(out_fd, "TIMEOUT\n");
+        $fclose(out_fd);
+        $fatal(1, "timeout: %0d of %0d sectors out", done_count + done_offset, total_sectors);
+      end
+      @(negedge clk);
+    end
+    repeat (20) @(negedge clk);
+    $fwrite(
+        out_fd,
+        "S input_clocks %0d output_clocks %0d output_beats %0d max_fill %0d bank_reads %0d max_latency %0d\n",
+        last_beat_cycle - first_beat_cycle, cycle - first_beat_cycle, out_beats, max_fill,
+        bank_reads, max_latency);
+    $fclose(out_fd);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,9 @@
+rtl/srdc_pkg.sv
+rtl/srdc_eq_pkg.sv
+rtl/srdc_ram_1r1w.sv
+rtl/srdc_fifo.sv
+rtl/srdc_elastic_buf.sv
+rtl/srdc_eq_ctrl.sv
+rtl/srdc_eq_bank.sv
+rtl/srdc_eq_fir.sv
+rtl/srdc_eq2d.sv

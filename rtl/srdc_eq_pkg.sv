@@ -1,0 +1,85 @@
+// Types shared by the equalizer submodules
+package srdc_eq_pkg;
+
+  import srdc_pkg::*;
+
+  // Elastic buffer, in beats of four lane columns. A segment change holds about 38 beats for the
+  // overlap and the FIR reach, and the rest covers about 100 clocks of waiting for a bank at the
+  // highest rate.
+  localparam int unsigned EbDepth = 128;
+  localparam int unsigned EbAddrW = $clog2(EbDepth);
+  localparam int unsigned EbPtrW = EbAddrW + 1;
+  localparam int unsigned EbSampleW = ColsPerBeat * NumLanes * SampleW;
+
+  // Beat positions inside a sector count the two history beats first, so data
+  // beat j sits at position j + HistBeats
+  localparam int unsigned PosW = 15;
+  localparam int unsigned HistBeats = EqHistCols / ColsPerBeat;
+  localparam int unsigned BodyBeats = SegBody / ColsPerBeat;
+  localparam int unsigned WarmBeats = SegWarmup / ColsPerBeat;
+  localparam int unsigned TailBeats = SegTail / ColsPerBeat;
+  localparam int unsigned FirReach = 2;
+  localparam int unsigned WinBeats = 2 * FirReach + 1;
+  localparam int unsigned WinCols = WinBeats * ColsPerBeat;
+  localparam int unsigned SegCntW = SegIdxW + 1;
+  localparam int unsigned SeqW = 5;
+
+  // Bank entry words the equalizer loads
+  localparam int unsigned CoefWords = NumCoefs / 2;
+  localparam int unsigned LoadWords = CoefWords + 2 * NumTracks;
+  localparam int unsigned WordW = $clog2(BankEntryWords);
+  localparam int unsigned BankAddrW = $clog2(NumBanks * BankEntryWords);
+
+  // FIR arithmetic
+  localparam int unsigned ProdW = CoefW + SampleW;
+  localparam int unsigned TermsPerCol = NumLanes * EqTaps;
+  localparam int unsigned AccW = ProdW + $clog2(TermsPerCol);
+
+  typedef logic [NumCoefs-1:0][CoefW-1:0] coef_set_t;
+  typedef target_t [NumTracks-1:0] target_pair_t;
+
+  // Sector as the writer saw it start
+  typedef struct packed {
+    logic empty;
+    logic [SeqW-1:0] seq;
+    logic [EbPtrW-1:0] base;
+    logic has_slot;
+    logic [SlotW-1:0] slot;
+    logic [TagW-1:0] tag;
+    status_t status;
+  } eb_sector_t;
+
+  // Sector as the writer saw it end
+  typedef struct packed {
+    logic [PosW-1:0] nbeats;
+    logic [NcolW-1:0] last_ncol;
+    status_t status;
+  } eb_end_t;
+
+  // What travels with an output beat
+  typedef struct packed {
+    logic sos;
+    logic eos;
+    logic last;
+    logic [NcolW-1:0] ncol;
+    status_t status;
+    seg_hdr_t hdr;
+  } eq_meta_t;
+
+  // One request from the sequencing to the FIR, issued with the buffer read
+  typedef struct packed {
+    logic shift;
+    logic zero;
+    logic lane1_off;
+    logic emit;
+    logic set;
+    eq_meta_t meta;
+  } eq_tok_t;
+
+  typedef enum logic [1:0] {
+    CtrlIdle    = 2'd0,
+    CtrlSegWait = 2'd1,
+    CtrlStream  = 2'd2
+  } ctrl_state_e;
+
+endpackage
