@@ -1,0 +1,5 @@
+rtl/srdc_pkg.sv
+rtl/srdc_engine_bm.sv
+rtl/srdc_engine_acs.sv
+rtl/srdc_engine_best.sv
+rtl/srdc_engine.sv

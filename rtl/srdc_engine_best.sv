@@ -1,0 +1,68 @@
+// Pipelined best-state search over the path metrics, one tree level per clock
+module srdc_engine_best
+  import srdc_pkg::*;
+#(
+    localparam int unsigned Latency = 4
+) (
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic [   PmW-1:0] pm_i  [NumStates],
+    input  logic              conv_i,
+    output logic [StateW-1:0] best_o
+);
+  `include "srdc_assert.svh"
+
+  typedef struct packed {
+    logic              valid;
+    logic [StateW-1:0] state;
+    logic [PmW-1:0]    metric;
+  } entry_t;
+
+  entry_t leaf[NumStates];
+  entry_t level1_q[NumStates/2];
+  entry_t level2_q[NumStates/4];
+  entry_t level3_q[NumStates/8];
+  logic [StateW-1:0] best_q;
+
+  // The right entry wins only when strictly better, so ties go to the lower state
+  function automatic entry_t pick(entry_t left, entry_t right);
+    logic [PmW-1:0] diff;
+    diff = right.metric - left.metric;
+    if (!right.valid) begin
+      return left;
+    end
+    if (!left.valid || diff[PmW-1]) begin
+      return right;
+    end
+    return left;
+  endfunction
+
+  // Only states with both second-track bits zero are real in conventional mode
+  always_comb begin
+    for (int s = 0; s < NumStates; s++) begin
+      automatic logic [StateW-1:0] state = StateW'(s);
+      leaf[s].valid  = !(conv_i && (state[3] || state[1]));
+      leaf[s].state  = state;
+      leaf[s].metric = pm_i[s];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < NumStates / 2; i++) begin
+      level1_q[i] <= pick(leaf[2*i], leaf[2*i+1]);
+    end
+    for (int i = 0; i < NumStates / 4; i++) begin
+      level2_q[i] <= pick(level1_q[2*i], level1_q[2*i+1]);
+    end
+    for (int i = 0; i < NumStates / 8; i++) begin
+      level3_q[i] <= pick(level2_q[2*i], level2_q[2*i+1]);
+    end
+    best_q <= pick(level3_q[0], level3_q[1]).state;
+  end
+
+  assign best_o = best_q;
+
+  `SRDC_ASSERT(BestStateReal, $past(conv_i, Latency) |-> (best_o[3] == 1'b0) && (best_o[1] == 1'b0),
+               clk_i, rst_ni)
+
+endmodule
