@@ -1,0 +1,16 @@
+rtl/srdc_pkg.sv
+rtl/srdc_fifo.sv
+rtl/srdc_ram_1p.sv
+rtl/srdc_ram_1r1w.sv
+rtl/srdc_engine_bm.sv
+rtl/srdc_engine_acs.sv
+rtl/srdc_engine_best.sv
+rtl/srdc_engine.sv
+rtl/srdc_traceback.sv
+rtl/srdc_sova_rel.sv
+rtl/srdc_sova_obuf.sv
+rtl/srdc_sova.sv
+rtl/srdc_engine_inbuf.sv
+rtl/srdc_reassembly.sv
+rtl/srdc_out_fifo.sv
+rtl/srdc_detector.sv
