@@ -1,0 +1,896 @@
+// Directed and random tests, included in srdc_seqregs_tb
+
+// Register reset values, access types, refused accesses
+task automatic test_regs();
+  logic [31:0] d;
+  bit err;
+  logic [15:0] unmapped[] = '{
+      16'h0018,
+      16'h003C,
+      16'h004C,
+      16'h007C,
+      16'h009C,
+      16'h00FC,
+      16'h0124,
+      16'h013C,
+      16'h0144,
+      16'h0800,
+      16'h0FFC,
+      16'h1800,
+      16'h2000,
+      16'h2FFC,
+      16'h3084,
+      16'h30FC,
+      16'h3100,
+      16'h4000,
+      16'hFFFC
+  };
+
+  // First transfer in the first clock after reset, with no wait state
+  rd_expect(AddrId, 32'h5352_4443);
+  expect_eq("ID wait states", last_waits, 0);
+  rd_expect(AddrVersion, 32'h0001_0000);
+  rd_expect(AddrCtrl, 0);
+  rd_expect(AddrStatus, 0);
+  rd_expect(AddrIntStatus, 0);
+  rd_expect(AddrCntOvf, 0);
+  rd_expect(AddrCntOverrun, 0);
+  rd_expect(AddrCntLost, 0);
+  for (int i = 0; i < 7; i++) rd_expect(AddrStat0 + 16'(4 * i), 0);
+  foreach (rw_regs[i]) rd_expect(rw_regs[i].addr, rw_regs[i].reset);
+
+  // Read-write fields and reserved bits
+  foreach (rw_regs[i]) begin
+    wr(rw_regs[i].addr, 32'hFFFF_FFFF);
+    expect_eq("write wait states", last_waits, 0);
+    rd_expect(rw_regs[i].addr, rw_regs[i].mask);
+    wr(rw_regs[i].addr, 32'h0);
+    rd_expect(rw_regs[i].addr, 32'h0);
+    wr(rw_regs[i].addr, 32'h5A5A_A5A5);
+    rd_expect(rw_regs[i].addr, 32'h5A5A_A5A5 & rw_regs[i].mask);
+    wr(rw_regs[i].addr, rw_regs[i].reset);
+  end
+
+  // The configuration outputs follow the registers
+  wr(16'h0108, 32'h00AB_CDEF);
+  wr(16'h0140, 32'h5);
+  wr(16'h0114, 32'h0F0F_1234);
+  expect_eq("cfg nco_step", cfg_fe.nco_step, 24'hABCDEF);
+  expect_eq("cfg llr_shift", cfg_det.llr_shift, 5);
+  expect_eq("cfg sync_pattern", cfg_fe.sync_pattern, 16'h1234);
+  expect_eq("cfg sync_mask", cfg_fe.sync_mask, 16'h0F0F);
+
+  // Read-only registers refuse writes and keep their value
+  wr(AddrId, 32'h0, 1);
+  wr(AddrVersion, 32'h0, 1);
+  for (int i = 0; i < 7; i++) wr(AddrStat0 + 16'(4 * i), 32'hFFFF_FFFF, 1);
+  rd_expect(AddrId, 32'h5352_4443);
+  rd_expect(AddrStatus, 0);
+
+  // Writing zeros to CTRL and STATUS has no effect and no error
+  wr(AddrCtrl, 32'h0);
+  wr(AddrStatus, 32'hFFFF_FFFF);
+  rd_expect(AddrCtrl, 0);
+  rd_expect(AddrStatus, 0);
+
+  // Unmapped addresses
+  foreach (unmapped[i]) begin
+    wr(unmapped[i], 32'hFFFF_FFFF, 1);
+    rd(unmapped[i], d, 1);
+    expect_eq($sformatf("unmapped 0x%04h read data", unmapped[i]), d, 0);
+  end
+  foreach (rw_regs[i])
+    rd_expect(rw_regs[i].addr,
+              rw_regs[i].addr == 16'h0108 ? 32'h00AB_CDEF :
+                                 rw_regs[i].addr == 16'h0140 ? 32'h5 :
+                                 rw_regs[i].addr == 16'h0114 ? 32'h0F0F_1234 : rw_regs[i].reset);
+
+  // Partial strobes are refused
+  apb(1, 16'h0108, 32'h0012_3456, 4'h3, d, err);
+  expect_eq("partial strobe pslverr", err, 1);
+  rd_expect(16'h0108, 32'h00AB_CDEF);
+  apb(1, AddrBank, 32'h1, 4'h1, d, err);
+  expect_eq("partial strobe on table pslverr", err, 1);
+
+  // Bits 1:0 of the address are ignored
+  rd_expect(AddrId + 16'h3, 32'h5352_4443);
+endtask
+
+// Shadow tables over APB and the datapath read ports
+task automatic test_tables();
+  logic [31:0] d;
+  int entries[] = '{0, 7, 15};
+  int words[] = '{0, 13, 31};
+
+  foreach (entries[e])
+    foreach (words[w])
+      wr(AddrBank + 16'(entries[e] * 'h80 + words[w] * 4),
+         32'hB000_0000 | (entries[e] << 8) | words[w]);
+  foreach (entries[e])
+    foreach (words[w]) begin
+      rd_expect(AddrBank + 16'(entries[e] * 'h80 + words[w] * 4),
+                32'hB000_0000 | (entries[e] << 8) | words[w]);
+      expect_eq("table read wait states", last_waits, 0);
+    end
+
+  // Copy 1 is the shadow after reset, and the equalizer port sees the same words
+  foreach (entries[e])
+    foreach (words[w]) begin
+      bank_req  = 1;
+      bank_copy = 1;
+      bank_addr = 9'(entries[e] * 32 + words[w]);
+      #0.2;
+      expect_eq("bank grant", bank_gnt, 1);
+      tick();
+      bank_req = 0;
+      expect_eq("bank port data", bank_rdata, 32'hB000_0000 | (entries[e] << 8) | words[w]);
+    end
+
+  // Threshold table and hysteresis
+  for (int b = 0; b < 16; b += 15)
+    for (int k = 0; k < 2; k++) wr(AddrThr + 16'(b * 8 + k * 4), 32'hC000_0000 | (b << 4) | k);
+  wr(AddrThr + 16'h80, 32'h0000_1234);
+  for (int b = 0; b < 16; b += 15)
+    for (int k = 0; k < 2; k++) begin
+      rd_expect(AddrThr + 16'(b * 8 + k * 4), 32'hC000_0000 | (b << 4) | k);
+      thr_req  = 1;
+      thr_copy = 1;
+      thr_addr = 6'(b * 2 + k);
+      tick();
+      thr_req = 0;
+      expect_eq("thr port data", thr_rdata, 32'hC000_0000 | (b << 4) | k);
+    end
+  rd_expect(AddrThr + 16'h80, 32'h0000_1234);
+  wr(AddrThr + 16'h84, 32'h0, 1);
+
+  // The equalizer keeps the port: an APB access waits while it asks
+  fork
+    begin
+      bank_req  = 1;
+      bank_copy = 1;
+      bank_addr = 9'(7 * 32 + 13);
+      tick(6);
+      bank_req = 0;
+    end
+    begin
+      rd(AddrBank + 16'h0, d);
+    end
+  join
+  expect_eq("read under equalizer traffic", d, 32'hB000_0000);
+  if (last_waits < 5)
+    fail($sformatf("APB table read waited %0d clocks, expected at least 5", last_waits));
+
+  fork
+    begin
+      thr_req  = 1;
+      thr_copy = 1;
+      thr_addr = 6'd32;
+      tick(3);
+      thr_req = 0;
+    end
+    begin
+      wr(AddrThr + 16'h80, 32'h0000_5678);
+    end
+  join
+  if (last_waits < 2) fail("APB table write did not wait for the threshold port");
+  rd_expect(AddrThr + 16'h80, 32'h0000_5678);
+endtask
+
+// Sector with the gate raised for one read of the given descriptors, then lowered
+task automatic run_read(input int tags[$], input int lengths[$], input int tail = 20);
+  int total = 0;
+  foreach (tags[i]) begin
+    push_desc(tags[i], lengths[i], i == tags.size() - 1);
+    total += lengths[i];
+  end
+  tick(2);
+  read_gate = 1;
+  tick(total + tail);
+  read_gate = 0;
+  tick(4);
+endtask
+
+// Swaps at sector starts, busy copies, refused shadow writes
+task automatic test_swap();
+  logic [31:0] d;
+  int copy_of[int];
+
+  wr(AddrIntEnable, 32'h0);
+  wr(AddrBank, 32'h1111_1111);
+  wr(AddrCtrl, 32'h2);
+  rd_expect(AddrCtrl, 32'h2);
+  rd_expect(AddrStatus, 32'h1, 32'h7);
+  wr(AddrBank, 32'h2222_2222, 1);
+  wr(AddrThr, 32'h2222_2222, 1);
+  tick(40);
+  rd_expect(AddrStatus, 32'h1, 32'h7);
+  expect_eq("active copy before any sector", bank_active, 0);
+
+  // Sector A takes the pending swap
+  out_hold = 1;
+  push_desc(100, 80, 0);
+  push_desc(101, 80, 0);
+  push_desc(102, 80, 1);
+  tick(2);
+  read_gate = 1;
+  wait_cycles_until(10, sec_start, "first start");
+  copy_of[100] = ctx[sec_slot].table_copy;
+  expect_eq("active after first swap", bank_active, 1);
+  rd_expect(AddrStatus, 32'h0, 32'h7);
+  rd_expect(AddrIntStatus, 32'h4, 32'h4);
+
+  // Copy 0 is now the shadow and nothing refers to it
+  wr(AddrBank, 32'h3333_3333);
+  wr(AddrCtrl, 32'h2);
+  tick(1);
+  while (start_log.size() < 2) tick();
+  copy_of[101] = ctx[sec_slot].table_copy;
+  rd_expect(AddrStatus, 32'h2, 32'h7);
+  wr(AddrBank, 32'h4444_4444, 1);
+  wr(AddrThr + 16'h80, 32'h4444_4444, 1);
+  rd_expect(AddrBank, 32'h1111_1111);
+  while (start_log.size() < 3) tick();
+  copy_of[102] = ctx[sec_slot].table_copy;
+  expect_eq("copy of sector A", copy_of[100], 1);
+  expect_eq("copy of sector B", copy_of[101], 0);
+  expect_eq("copy of sector C", copy_of[102], 0);
+  wr(AddrIntStatus, 32'h1F);
+  tick(100);
+  read_gate = 0;
+  rd_expect(AddrStatus, 32'h2, 32'h7);
+  expect_eq("slot of A keeps copy 1", ctx[start_slot[0]].table_copy, 1);
+
+  // Closing beats free the slots and the old copy
+  out_hold = 0;
+  wait_idle();
+  rd_expect(AddrStatus, 32'h0, 32'h7);
+  rd_expect(AddrIntStatus, 32'h8, 32'h8);
+  wr(AddrBank, 32'h5555_5555);
+  rd_expect(AddrBank, 32'h5555_5555);
+  bank_req  = 1;
+  bank_copy = 0;
+  bank_addr = 0;
+  tick();
+  bank_req = 0;
+  expect_eq("active copy 0 keeps the word written as shadow", bank_rdata, 32'h3333_3333);
+  check_records('{rec(100), rec(101), rec(102)}, "swap");
+
+  // A request written in the clock a pending swap is taken merges with it
+  wr(AddrCtrl, 32'h2);
+  push_desc(103, 40, 1);
+  tick(3);
+  read_gate = 1;
+  wr(AddrCtrl, 32'h2);
+  expect_eq("one swap for two requests", bank_active, 1);
+  rd_expect(AddrStatus, 32'h0, 32'h1);
+  tick(60);
+  read_gate = 0;
+  wait_idle();
+  check_records('{rec(103)}, "swap merge");
+endtask
+
+// Descriptor queue of four, and a push in the clock the queue frees a place
+task automatic test_queue_full();
+  for (int t = 110; t < 115; t++) push_desc(t, 30, t == 114);
+  tick(10);
+  expect_eq("desc_ready with four queued", desc_ready, 0);
+  expect_eq("descriptors taken", accepted_tags.size(), 4);
+  read_gate = 1;
+  wait_cycles_until(10, sec_start, "start");
+  tick(2);
+  expect_eq("fifth taken the clock after the pop", accept_cyc[114], start_log[0]);
+  tick(200);
+  read_gate = 0;
+  wait_idle();
+  expect_eq("sector starts", start_log.size(), 5);
+  check_records('{rec(110), rec(111), rec(112), rec(113), rec(114)}, "queue");
+endtask
+
+// Late descriptors, inside the window and DESC_LATE
+task automatic test_late();
+  int n;
+
+  // The gate must be seen low once after reset before a rise counts
+  tick();
+  read_gate = 1;
+  wait_cycles_until(10, sec_start, "start");
+  tick();
+  expect_eq("context before the descriptor", sec_ctx_valid, 0);
+  tick(10);
+  push_desc(120, 60, 1);
+  wait_cycles_until(20, sec_ctx_valid, "late context");
+  expect_eq("context two clocks after the descriptor", cyc, accept_cyc[120] + 2);
+  tick(80);
+  read_gate = 0;
+  wait_idle();
+  check_records('{rec(120)}, "late inside");
+
+  // Gate falls first: the next descriptor is reported DESC_LATE under its own tag
+  read_gate = 1;
+  tick(20);
+  read_gate = 0;
+  wait_cycles_until(4, sec_abort, "abort");
+  tick(10);
+  push_desc(121, 40, 1);
+  tick(20);
+  run_read('{122}, '{30});
+  wait_idle();
+  check_records('{rec(121, DescLate), rec(122)}, "desc late");
+
+  // A late descriptor that is not last abandons the rest of its read
+  read_gate = 1;
+  tick(15);
+  read_gate = 0;
+  tick(5);
+  push_desc(123, 40, 0);
+  push_desc(124, 40, 1);
+  tick(20);
+  run_read('{125}, '{30});
+  wait_idle();
+  check_records('{rec(123, DescLate), rec(124, Abandoned), rec(125)}, "late abandon");
+  expect_eq("retire count", retire_log.size(), 3);
+
+  // Released slots are reused: eight held sectors all find one
+  out_hold = 1;
+  start_slot.delete();
+  run_read('{126, 127, 128, 129, 130, 131, 132, 133}, '{20, 20, 20, 20, 20, 20, 20, 20});
+  n = 0;
+  foreach (start_slot[i]) if (start_slot[i] < 0) n++;
+  expect_eq("sectors without slot after late reads", n, 0);
+  out_hold = 0;
+  wait_idle();
+  check_records('{rec(126), rec(127), rec(128), rec(129), rec(130), rec(131), rec(132), rec(133)},
+                "slots after late");
+endtask
+
+// The gate held past a read's last sector starts no phantom sector
+task automatic test_past_last();
+  push_desc(140, 40, 0);
+  push_desc(141, 40, 1);
+  push_desc(142, 40, 1);
+  tick(3);
+  read_gate = 1;
+  tick(300);
+  expect_eq("starts while the gate is held", start_log.size(), 2);
+  read_gate = 0;
+  tick(5);
+  read_gate = 1;
+  tick(60);
+  read_gate = 0;
+  wait_idle();
+  expect_eq("starts", start_log.size(), 3);
+  check_records('{rec(140), rec(141), rec(142)}, "past last");
+endtask
+
+// Gate falling inside a read: TRUNCATED, then ABANDONED for queued and later descriptors
+task automatic test_abandon();
+  push_desc(150, 50, 0);
+  push_desc(151, 200, 0);
+  push_desc(152, 50, 0);
+  tick(3);
+  read_gate = 1;
+  while (start_log.size() < 2) tick();
+  tick(30);
+  read_gate = 0;
+  tick(20);
+
+  // The next read starts before the abandoned read's last descriptor arrives
+  read_gate = 1;
+  tick(10);
+  expect_eq("new sector waits", sec_ctx_valid, 0);
+  push_desc(153, 50, 1);
+  push_desc(154, 60, 1);
+  wait_cycles_until(30, sec_ctx_valid, "pairing after the abandoned read");
+  expect_eq("new sector tag", sec_tag, 154);
+  tick(80);
+  read_gate = 0;
+  wait_idle();
+  check_records(
+      '{rec(150), rec(151, Truncated), rec(152, Abandoned), rec(153, Abandoned), rec(154)},
+      "abandon");
+endtask
+
+// Gate falls on the clock boundaries that decide the outcome
+task automatic test_edges();
+  int unsigned end_cyc;
+  int aborts;
+
+  // Fall in the clock of sec_end_i: a normal end, no abort, the rest abandoned
+  push_desc(240, 40, 0);
+  push_desc(241, 40, 1);
+  tick(3);
+  read_gate = 1;
+  wait_cycles_until(10, sec_start, "start");
+  end_cyc = cyc + 39;
+  while (cyc != end_cyc) tick();
+  aborts = abort_count;
+  read_gate = 0;
+  expect_eq("sec_end_i in the fall clock", sec_end, 1);
+  tick(5);
+  expect_eq("aborts for a fall in the end clock", abort_count, aborts);
+  tick(20);
+
+  // Descriptor taken in clock a and the gate low in a+1: DESC_LATE
+  read_gate = 1;
+  tick(10);
+  push_desc(242, 40, 1);
+  tick(2);
+  read_gate = 0;
+  tick(20);
+
+  // Gate low in a+2: the descriptor was paired, so the sector is TRUNCATED
+  read_gate = 1;
+  tick(10);
+  push_desc(243, 40, 1);
+  tick(3);
+  read_gate = 0;
+  wait_idle();
+  check_records('{rec(240), rec(241, Abandoned), rec(242, DescLate), rec(243, Truncated)}, "edges");
+endtask
+
+// No free slot: paired and reported NO_SLOT, never held
+task automatic test_no_slot();
+  int tags[$];
+  int lengths[$];
+  exp_rec_t want[$];
+  out_hold = 1;
+  for (int t = 160; t < 169; t++) begin
+    tags.push_back(t);
+    lengths.push_back(20);
+  end
+  run_read(tags, lengths);
+  expect_eq("starts", start_log.size(), 9);
+  for (int i = 0; i < 8; i++) expect_eq("lowest free slot", start_slot[i], i);
+  expect_eq("ninth sector without slot", start_slot[8], -1);
+  out_hold = 0;
+  wait_idle();
+  for (int t = 160; t < 168; t++) want.push_back(rec(t));
+  want.push_back(rec(168, NoSlot));
+  check_records(want, "no slot");
+endtask
+
+// Shortest sector that eight slots carry back to back at the latency limit
+task automatic run_min_sector(input int extent, output int no_slot);
+  int tags[$];
+  int lengths[$];
+  out_latency = 1800;
+  for (int t = 0; t < 24; t++) begin
+    tags.push_back(1000 + t);
+    lengths.push_back(extent);
+  end
+  run_read(tags, lengths);
+  no_slot = 0;
+  foreach (start_slot[i]) if (start_slot[i] < 0) no_slot++;
+  expect_eq("starts", start_slot.size(), 24);
+  wait_idle(4000);
+endtask
+
+task automatic test_min_sector();
+  int no_slot;
+  run_min_sector(258, no_slot);
+  expect_eq("sectors without slot at 258 clocks", no_slot, 0);
+  hw_reset();
+  run_min_sector(257, no_slot);
+  if (no_slot == 0) fail("257-clock sectors never ran out of slots");
+endtask
+
+// Status FIFO full: drop, sticky flag, counter, and a pop in the push clock
+task automatic test_stat_full();
+  logic [31:0] d;
+  int tags[$];
+  int lengths[$];
+  exp_rec_t want[$];
+
+  out_latency = 4;
+  for (int t = 170; t < 187; t++) begin
+    tags.push_back(t);
+    lengths.push_back(20);
+  end
+  run_read(tags, lengths);
+  wait_idle();
+  rd_expect(AddrStatus, 32'h0001_1000, 32'h0001_1F00);
+  rd_expect(AddrCntLost, 1);
+  rd_expect(AddrIntStatus, 32'h2, 32'h2);
+  for (int t = 170; t < 186; t++) want.push_back(rec(t));
+  check_records(want, "full");
+  rd_expect(AddrStatus, 32'h0001_0000, 32'h0001_1F00);
+  wr(AddrStatus, 32'h0001_0000);
+  rd_expect(AddrStatus, 32'h0, 32'h0001_1F00);
+  wr(AddrCntLost, 0);
+  rd_expect(AddrCntLost, 0);
+
+  // A record pushed into a full FIFO in the clock of a pop is dropped
+  tags.delete();
+  lengths.delete();
+  for (int t = 190; t < 206; t++) begin
+    tags.push_back(t);
+    lengths.push_back(20);
+  end
+  run_read(tags, lengths);
+  wait_idle();
+  out_hold = 1;
+  run_read('{206}, '{20});
+  tick(4);
+  rd_expect(AddrStatus, 32'h0000_1000, 32'h0001_1F00);
+  out_hold = 0;
+  tick(2);
+  expect_eq("record push aligned with the pop", stat_push, 1);
+  rd(AddrStat6, d);
+  tick(4);
+  rd_expect(AddrStatus, 32'h0001_0F00, 32'h0001_1F00);
+  rd_expect(AddrCntLost, 1);
+  want.delete();
+  for (int t = 191; t < 206; t++) want.push_back(rec(t));
+  check_records(want, "pop in push clock");
+
+  // Not full: pop and push in one clock keep both
+  run_read('{207}, '{20});
+  wait_idle();
+  for (int i = 0; i < 6; i++) rd(AddrStat0 + 16'(4 * i), d);
+  out_hold = 1;
+  run_read('{208}, '{20});
+  tick(10);
+  out_hold = 0;
+  tick(2);
+  expect_eq("second push aligned with the pop", stat_push, 1);
+  rd(AddrStat6, d);
+  wait_idle();
+  check_records('{rec(208)}, "pop and push");
+endtask
+
+// Datapath reset with several sectors live
+task automatic test_dp_reset();
+  int starts;
+  int unsigned flush_cyc;
+  logic [31:0] d;
+
+  wr(AddrBank + 16'h4, 32'h7777_7777);
+  wr(16'h0108, 32'h0012_3456);
+  out_hold = 1;
+  out_open_head = 1;
+  push_desc(210, 40, 0);
+  push_desc(211, 40, 0);
+  push_desc(212, 40, 0);
+  push_desc(213, 400, 0);
+  push_desc(214, 40, 1);
+  tick(3);
+  read_gate = 1;
+  while (start_log.size() < 4) tick();
+  tick(20);
+  ack_delay = 30;
+  wr(AddrCtrl, 32'h1);
+  rd_expect(AddrCtrl, 32'h1, 32'h1);
+  rd_expect(AddrStatus, 32'h4, 32'h4);
+  expect_eq("desc_ready during the flush", desc_ready, 0);
+
+  // A read whose gate rises while the flush is requested gets no sector
+  starts = start_log.size();
+  read_gate = 0;
+  tick(3);
+  read_gate = 1;
+  wait_cycles_until(100, flush, "flush pulse");
+  expect_eq("no start during the flush request", start_log.size(), starts);
+  flush_cyc = cyc;
+  push_desc(215, 40, 1);
+  tick();
+  expect_eq("flush pulse length", flush, 0);
+  rd_expect(AddrId, 32'h5352_4443);
+  expect_eq("APB wait states after the flush", last_waits, 0);
+  tick(2);
+  expect_eq("descriptor taken in the first clock after the flush", accept_cyc[215], flush_cyc + 1);
+  out_hold = 0;
+  out_open_head = 0;
+  starts = start_log.size();
+  tick(100);
+  expect_eq("no start while the gate stays high", start_log.size(), starts);
+  rd_expect(AddrStatus, 32'h0, 32'h7);
+  rd_expect(AddrCtrl, 32'h0, 32'h1);
+  rd_expect(AddrIntStatus, 32'h10, 32'h10);
+  expect_eq("flush pulses", flush_count, 1);
+  read_gate = 0;
+  push_desc(216, 40, 1);
+  tick(5);
+  read_gate = 1;
+  tick(60);
+  read_gate = 0;
+  wait_idle();
+  rd_expect(AddrBank + 16'h4, 32'h7777_7777);
+  rd_expect(16'h0108, 32'h0012_3456);
+  check_records(
+      '{
+          rec(210, Truncated),
+          rec(211, Flushed),
+          rec(212, Flushed),
+          rec(213, Flushed),
+          rec(214, Abandoned),
+          rec(215, DescLate),
+          rec(216)
+      },
+      "dp reset");
+endtask
+
+// Hardware reset in mid-traffic, with a descriptor and an APB access right after
+task automatic test_hw_reset();
+  int unsigned release_cyc;
+
+  wr(16'h0108, 32'h0012_3456);
+  wr(AddrIntEnable, 32'h1);
+  push_desc(220, 60, 0);
+  push_desc(221, 60, 0);
+  push_desc(222, 60, 1);
+  tick(3);
+  read_gate = 1;
+  while (start_log.size() < 2) tick();
+  wait_cycles_until(200, irq, "record interrupt");
+
+  rst_n = 0;
+  #0.2;
+  expect_eq("desc_ready in reset", desc_ready, 0);
+  expect_eq("pready in reset", pready, 0);
+  expect_eq("irq in reset", irq, 0);
+  desc_q.delete();
+  push_desc(223, 50, 1);
+  tick(3);
+  expect_eq("desc_ready in reset", desc_ready, 0);
+  expect_eq("nothing taken in reset", accept_cyc.exists(223), 0);
+  rst_n = 1;
+  release_cyc = cyc;
+  start_log.delete();
+  start_slot.delete();
+  rd_expect(AddrId, 32'h5352_4443);
+  expect_eq("APB wait states after reset", last_waits, 0);
+  expect_eq("descriptor taken in the second clock after reset", accept_cyc[223], release_cyc + 1);
+  rd_expect(16'h0108, 32'h0040_0000);
+  rd_expect(AddrStatus, 32'h0);
+  rd_expect(AddrIntEnable, 32'h0);
+  rd_expect(AddrStat0, 32'h0);
+  tick(40);
+  expect_eq("no start with the gate high across reset", start_log.size(), 0);
+  read_gate = 0;
+  tick(3);
+  read_gate = 1;
+  tick(70);
+  read_gate = 0;
+  wait_idle();
+  check_records('{rec(223)}, "hw reset");
+endtask
+
+// Global counters, per-sector counters and interrupts
+task automatic test_counters();
+  logic [31:0] d;
+
+  overflow_cols = 3;
+  tick();
+  overflow_cols = 4;
+  tick();
+  overflow_cols = 0;
+  overrun = 1;
+  tick();
+  overrun = 0;
+  tick(2);
+  rd_expect(AddrCntOvf, 7);
+  rd_expect(AddrCntOverrun, 1);
+
+  // A read in the clock of an increment returns the value before it
+  fork
+    begin
+      overrun = 1;
+      tick();
+      overrun = 0;
+    end
+    rd_expect(AddrCntOverrun, 1);
+  join
+  rd_expect(AddrCntOverrun, 2);
+
+  // A clear in the clock of an increment keeps the increment
+  fork
+    begin
+      overflow_cols = 2;
+      tick();
+      overflow_cols = 0;
+    end
+    wr(AddrCntOvf, 32'h0);
+  join
+  rd_expect(AddrCntOvf, 2);
+  wr(AddrCntOverrun, 32'h0);
+  rd_expect(AddrCntOverrun, 0);
+
+  // Per-sector counters of several sectors, with different tags
+  run_read('{231, 232, 233, 234, 235}, '{40, 40, 40, 40, 40});
+  wait_idle();
+  check_records('{rec(231), rec(232), rec(233), rec(234), rec(235)}, "counters");
+
+  // Interrupt enable, W1C, and an event in the clock of the clearing write
+  wr(AddrIntStatus, 32'h1F);
+  wr(AddrIntEnable, 32'h1);
+  expect_eq("irq with nothing pending", irq, 0);
+  out_hold = 1;
+  run_read('{236}, '{30});
+  tick(10);
+  out_hold = 0;
+  tick(2);
+  expect_eq("push aligned with the clearing write", stat_push, 1);
+  wr(AddrIntStatus, 32'h1);
+  rd_expect(AddrIntStatus, 32'h1, 32'h1F);
+  expect_eq("irq with RECORD pending", irq, 1);
+  wr(AddrIntStatus, 32'h1);
+  tick();
+  expect_eq("irq after clear", irq, 0);
+  wr(AddrIntEnable, 32'h0);
+  check_records('{rec(236)}, "irq");
+endtask
+
+// Random reads, late descriptors, early gate falls and datapath resets on a fixed seed.
+// Every taken descriptor must come back as exactly one record, in the order taken.
+task automatic test_random();
+  int seen[8] = '{default: 0};
+  int next_tag = 300;
+  int got[$];
+  int k, total, fall_at, reset_at;
+  bit late;
+  logic [31:0] w[7];
+  bit valid;
+
+  for (int r = 0; r < 150; r++) begin
+    k = ($urandom_range(0, 4) == 0) ? $urandom_range(5, 10) : $urandom_range(1, 4);
+    late = ($urandom_range(0, 4) == 0);
+    out_latency = $urandom_range(4, 400);
+    out_open_head = $urandom_range(0, 1);
+    ack_delay = $urandom_range(0, 20);
+    total = 0;
+    for (int i = 0; i < k; i++) begin
+      int len = ($urandom_range(0, 3) == 0) ? 20 : $urandom_range(20, 120);
+      if (!late) push_desc(next_tag + i, len, i == k - 1);
+      total += len;
+    end
+    fall_at  = ($urandom_range(0, 2) == 0) ? $urandom_range(3, total) : total + 20;
+    reset_at = ($urandom_range(0, 7) == 0) ? $urandom_range(1, fall_at) : -1;
+    if (trace)
+      $display(
+          "[%0d] read %0d: tags %0d..%0d late %0d fall %0d reset %0d",
+          cyc,
+          r,
+          next_tag,
+          next_tag + k - 1,
+          late,
+          fall_at,
+          reset_at
+      );
+    tick($urandom_range(1, 5));
+    read_gate = 1;
+    if (late) begin
+      int wait_for = $urandom_range(1, 40);
+      tick(wait_for);
+      for (int i = 0; i < k; i++) push_desc(next_tag + i, $urandom_range(20, 120), i == k - 1);
+    end
+    // Software polls the status FIFO while the read runs
+    begin
+      int unsigned start_cyc = cyc;
+      bit reset_done = 0;
+      while (cyc < start_cyc + fall_at) begin
+        if (!reset_done && reset_at >= 0 && cyc >= start_cyc + reset_at && !flush_busy) begin
+          wr(AddrCtrl, 32'h1);
+          reset_done = 1;
+        end else if (cyc % 32 == 0) begin
+          read_record(valid, w);
+          if (valid) begin
+            got.push_back(int'(w[0][15:0]));
+            for (int b = 0; b < 8; b++) if (w[0][16+b]) seen[b]++;
+          end
+        end else begin
+          tick();
+        end
+      end
+    end
+    read_gate = 0;
+
+    next_tag += k;
+
+    // Sometimes a whole read arrives only after its gate fell
+    if ($urandom_range(0, 7) == 0) begin
+      k = $urandom_range(1, 3);
+      tick($urandom_range(2, 10));
+      read_gate = 1;
+      tick($urandom_range(2, 30));
+      read_gate = 0;
+      tick($urandom_range(0, 5));
+      for (int i = 0; i < k; i++) push_desc(next_tag + i, $urandom_range(20, 120), i == k - 1);
+      next_tag += k;
+    end
+    tick($urandom_range(2, 30));
+    do begin
+      read_record(valid, w);
+      if (valid) begin
+        got.push_back(int'(w[0][15:0]));
+        for (int b = 0; b < 8; b++) if (w[0][16+b]) seen[b]++;
+      end
+    end while (valid);
+  end
+
+  wait_idle(8000);
+  do begin
+    read_record(valid, w);
+    if (valid) got.push_back(int'(w[0][15:0]));
+  end while (valid);
+
+  // Records may only be missing where the status FIFO overflowed, and that is counted
+  begin
+    logic [31:0] lost;
+    int pos = 0;
+    int skipped = 0;
+    rd(AddrCntLost, lost);
+    foreach (got[i]) begin
+      while (pos < accepted_tags.size() && accepted_tags[pos] != got[i]) begin
+        pos++;
+        skipped++;
+      end
+      if (pos == accepted_tags.size()) begin
+        fail($sformatf("random: record %0d with tag %0d is out of descriptor order", i, got[i]));
+        break;
+      end
+      pos++;
+    end
+    skipped += accepted_tags.size() - pos;
+    expect_eq("random: records missing against records lost", skipped, lost);
+    if (lost > 8) fail($sformatf("random: %0d records lost, the test drains too slowly", lost));
+  end
+  $display("random: %0d descriptors, %0d records, %0d datapath resets", accepted_tags.size(),
+           got.size(), flush_count);
+  $display(
+      "random: status bits seen DESC_LATE %0d TRUNCATED %0d FLUSHED %0d NO_SLOT %0d ABANDONED %0d",
+      seen[1], seen[2], seen[5], seen[6], seen[7]);
+  if (seen[1] == 0 || seen[2] == 0 || seen[5] == 0 || seen[6] == 0 || seen[7] == 0)
+    fail("random: a status outcome never occurred");
+endtask
+
+task automatic run_one(input string name, input string only);
+  if (only != "" && only != name) return;
+  hw_reset();
+  accepted_tags.delete();
+  flush_count = 0;
+  $display("[%0d] test %s", cyc, name);
+  case (name)
+    "regs": test_regs();
+    "tables": test_tables();
+    "swap": test_swap();
+    "queue_full": test_queue_full();
+    "late": test_late();
+    "past_last": test_past_last();
+    "abandon": test_abandon();
+    "edges": test_edges();
+    "no_slot": test_no_slot();
+    "min_sector": test_min_sector();
+    "stat_full": test_stat_full();
+    "dp_reset": test_dp_reset();
+    "hw_reset": test_hw_reset();
+    "counters": test_counters();
+    "random": test_random();
+    default: fail($sformatf("unknown test %s", name));
+  endcase
+endtask
+
+task automatic run_all(input string only);
+  string names[] = '{
+      "regs",
+      "tables",
+      "swap",
+      "queue_full",
+      "late",
+      "past_last",
+      "abandon",
+      "edges",
+      "no_slot",
+      "min_sector",
+      "stat_full",
+      "dp_reset",
+      "hw_reset",
+      "counters",
+      "random"
+  };
+  bit found = (only == "");
+  foreach (names[i]) begin
+    if (names[i] == only) found = 1;
+    run_one(names[i], only);
+  end
+  if (!found) fail($sformatf("unknown test %s", only));
+endtask
