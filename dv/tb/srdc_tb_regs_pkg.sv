@@ -1,0 +1,40 @@
+// Register map and settings as the testbench uses them
+package srdc_tb_regs_pkg;
+
+  localparam logic [15:0] RegId = 16'h0000;
+  localparam logic [31:0] IdValue = 32'h5352_4443;
+  localparam logic [15:0] RegCtrl = 16'h0008;
+  localparam logic [31:0] CtrlDpReset = 32'h1;
+  localparam logic [31:0] CtrlSwap = 32'h2;
+  localparam logic [15:0] RegStatus = 16'h000c;
+  localparam logic [31:0] StatusFlushBusy = 32'h4;
+  localparam logic [15:0] RegFeLoop = 16'h0100;
+  localparam logic [15:0] RegFeNco = 16'h0108;
+  localparam logic [15:0] RegFeAcq = 16'h0110;
+  localparam logic [15:0] RegFeSync = 16'h0114;
+  localparam logic [15:0] RegFeSyncWin = 16'h0118;
+  localparam logic [15:0] RegDet = 16'h0140;
+  localparam logic [15:0] BankBase = 16'h1000;
+  localparam int BankEntryStride = 'h80;
+
+  // Gain loop held at exactly 1, because the bank tables are designed at the raw ADC scale
+  localparam logic [31:0] FeLoopValue = 32'h0000_4006;
+  localparam logic [15:0] SyncPattern = 16'ha3c5;
+  localparam int AcqLen = 96;
+  localparam int LlrShift = 4;
+
+  localparam int DefaultPreambleLen = 256;
+  localparam int MinPreambleLen = 128;
+  localparam int LateDescClocks = 30;
+
+  // A back-to-back sector starts 81 to 84 samples into its preamble. The gate rises one clock
+  // before the sector starts, so it is placed 4 samples earlier to give the first sector the same lag.
+  localparam real StartLagSamples = 82.0;
+  localparam real GateLeadSamples = 4.0;
+  // A sector after a missed mark starts about 84 samples later in its preamble than one after a
+  // found mark, because the nominal extent counts from the sector start. The window is opened that
+  // much earlier to keep both in step.
+  localparam int SyncWindowEarly = 130;
+  localparam int SyncWindowLate = 24;
+
+endpackage

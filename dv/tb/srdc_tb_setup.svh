@@ -1,0 +1,195 @@
+// Register programming, included in srdc_tb_top
+
+bit apb_error;
+int refused_writes;
+localparam int ShadowWaitLimit = 20000;
+
+// ADC samples per recovered sample, LSB 2^-22
+function automatic logic [31:0] nco_step(sector_plan sector);
+  real samples_per_col = (sector.mode == ModeSrtr) ? 2.0 : 1.0;
+  return 32'(longint'(AdcRate / (sector.rate * samples_per_col) * 4194304.0 + 0.5));
+endfunction
+
+// Window around the last mark bit, in samples from the sector start
+function automatic logic [31:0] sync_window(sector_plan sector);
+  real centre = real'(preamble_len + 15) * AdcRate / sector.rate - StartLagSamples;
+  int  first = int'(centre) - SyncWindowEarly;
+  if (first < 64) first = 64;
+  return {16'(int'(centre) + SyncWindowLate - first), 16'(first)};
+endfunction
+
+task automatic setup_registers();
+  sector_plan first = reads[0].sectors[0];
+  logic [31:0] fe_loop = FeLoopValue;
+  void'($value$plusargs("fe_loop=%h", fe_loop));
+  apb.write_ok(RegFeLoop, fe_loop);
+  apb.write_ok(RegFeNco, nco_step(first));
+  apb.write_ok(RegFeAcq, {16'(preamble_len), 16'(AcqLen)});
+  apb.write_ok(RegFeSync, {16'hffff, SyncPattern});
+  apb.write_ok(RegFeSyncWin, sync_window(first));
+  apb.write_ok(RegDet, 32'(LlrShift));
+  load_shadow(bank_script);
+  request_swap();
+endtask
+
+// Bank script lines: entry word data_hex. Refused writes are retried until the deadline.
+task automatic load_shadow_entries(string path, int only_entry, int deadline, output bit done);
+  int fd = $fopen(path, "r");
+  int entry;
+  int word;
+  logic [31:0] data;
+  logic [15:0] addr;
+  done = 0;
+  if (path == "" || fd == 0) begin
+    $error("cannot read bank script '%s'", path);
+    errors++;
+    return;
+  end
+  while ($fscanf(
+      fd, "%d %d %h", entry, word, data
+  ) == 3) begin
+    if (only_entry >= 0 && entry != only_entry) continue;
+    addr = BankBase + 16'(entry * BankEntryStride + word * 4);
+    apb.write(addr, data, apb_error);
+    while (apb_error && play_clock < deadline) begin
+      refused_writes++;
+      repeat (20) @(posedge clk);
+      apb.write(addr, data, apb_error);
+    end
+    if (apb_error) begin
+      $fclose(fd);
+      return;
+    end
+  end
+  $fclose(fd);
+  done = 1;
+endtask
+
+task automatic load_shadow(string path);
+  bit done;
+  load_shadow_entries(path, -1, play_clock + ShadowWaitLimit, done);
+  if (!done) begin
+    $error("bank table load refused for %0d clocks", ShadowWaitLimit);
+    errors++;
+  end
+endtask
+
+task automatic request_swap();
+  apb.write_ok(RegCtrl, CtrlSwap);
+endtask
+
+// Rewrites the rate settings during a sector whose successor runs at another rate
+task automatic follow_rates();
+  sector_plan previous = null;
+  foreach (reads[r])
+    foreach (reads[r].sectors[s]) begin
+      sector_plan sector = reads[r].sectors[s];
+      if (previous != null && (nco_step(
+              sector
+          ) != nco_step(
+              previous
+          ) || sync_window(
+              sector
+          ) != sync_window(
+              previous
+          ))) begin
+        wait_play_clock(previous.start_clock + 40);
+        apb.write_ok(RegFeNco, nco_step(sector));
+        apb.write_ok(RegFeSyncWin, sync_window(sector));
+      end
+      previous = sector;
+    end
+endtask
+
+// Reset values, read-write bits, refused accesses, a table word and a narrow write
+task automatic test_registers();
+  int fd;
+  string line;
+  string kind;
+  logic [15:0] addr;
+  logic [31:0] reset_value;
+  logic [31:0] writable;
+  logic [31:0] value;
+  string regs_path;
+  int checked = 0;
+  if (!$value$plusargs("regs=%s", regs_path)) regs_path = "";
+  fd = $fopen(regs_path, "r");
+  if (fd == 0) begin
+    $error("cannot read register list '%s'", regs_path);
+    errors++;
+    return;
+  end
+  while ($fgets(
+      line, fd
+  ) > 0) begin
+    if ($sscanf(line, "%s %h %h %h", kind, addr, reset_value, writable) < 2 || kind[0] == "#")
+      continue;
+    checked++;
+    case (kind)
+      "reg": begin
+        apb.read_ok(addr, value);
+        if (value !== reset_value) begin
+          $error("register 0x%04x resets to 0x%08x, expected 0x%08x", addr, value, reset_value);
+          errors++;
+        end
+        if (writable != 0) begin
+          apb.write_ok(addr, reset_value ^ writable);
+          apb.read_ok(addr, value);
+          if (value !== (reset_value ^ writable)) begin
+            $error("register 0x%04x reads 0x%08x after writing 0x%08x", addr, value,
+                   reset_value ^ writable);
+            errors++;
+          end
+          apb.write_ok(addr, reset_value);
+        end
+      end
+      "ro": begin
+        apb.read_ok(addr, reset_value);
+        apb.write(addr, ~reset_value, apb_error);
+        apb.read_ok(addr, value);
+        if (!apb_error || value !== reset_value) begin
+          $error("write to read-only 0x%04x: PSLVERR %0b, reads 0x%08x after", addr, apb_error,
+                 value);
+          errors++;
+        end
+      end
+      "unmapped": begin
+        apb.read(addr, value, apb_error);
+        if (!apb_error || value !== 0) begin
+          $error("read of unmapped 0x%04x: PSLVERR %0b data 0x%08x", addr, apb_error, value);
+          errors++;
+        end
+        apb.write(addr, 32'hffff_ffff, apb_error);
+        if (!apb_error) begin
+          $error("write to unmapped 0x%04x not refused", addr);
+          errors++;
+        end
+      end
+      default: begin
+        $error("register list line not understood: %s", line);
+        errors++;
+      end
+    endcase
+  end
+  $fclose(fd);
+  if (checked == 0) begin
+    $error("register list '%s' is empty", regs_path);
+    errors++;
+  end
+
+  // Shadow bank word, and a write without every strobe
+  apb.write_ok(BankBase + 16'h0084, 32'h0155_02aa);
+  apb.read_ok(BankBase + 16'h0084, value);
+  if (value !== 32'h0155_02aa) begin
+    $error("bank word reads 0x%08x after writing 0x015502aa", value);
+    errors++;
+  end
+  apb.strobe = 4'b0011;
+  apb.write(RegFeNco, 32'h0012_3456, apb_error);
+  apb.strobe = 4'b1111;
+  apb.read_ok(RegFeNco, value);
+  if (!apb_error || value !== 32'h0040_0000) begin
+    $error("narrow write: PSLVERR %0b, FE_NCO reads 0x%08x", apb_error, value);
+    errors++;
+  end
+endtask

@@ -1,0 +1,384 @@
+// Test programs, included in srdc_tb_top
+
+int next_tag = 'h100;
+int default_bank = 0;
+int mode_bank[3];
+real default_snr = 30.0;
+int freq_ppm;
+
+function automatic void checker_setup();
+  packet_check.check_bits = default_snr >= 25.0;
+endfunction
+
+function automatic sector_plan new_sector(int mode, int length);
+  sector_plan sector = new();
+  sector.tag = next_tag;
+  next_tag = (next_tag + 1) % 65536;
+  sector.mode = mode;
+  sector.length = length;
+  sector.bank_init = mode_bank[mode];
+  sector.rate = (mode == ModeSrtr) ? 1.15 : 2.0;
+  return sector;
+endfunction
+
+// One read of back-to-back sectors, the last one marked
+function automatic read_plan new_read(int mode, int lengths[$]);
+  read_plan read = new();
+  foreach (lengths[i]) read.sectors.push_back(new_sector(mode, lengths[i]));
+  read.sectors[$].last = 1;
+  reads.push_back(read);
+  return read;
+endfunction
+
+function automatic void mark_last(read_plan read);
+  foreach (read.sectors[i]) read.sectors[i].last = 0;
+  read.sectors[$].last = 1;
+endfunction
+
+task automatic run_reads();
+  play_reads();
+  fork
+    follow_rates();
+  join_none
+  drain();
+endtask
+
+// Tests
+
+task automatic test_smoke();
+  checker_setup();
+  void'(new_read(ModeDual, '{2000}));
+  run_reads();
+endtask
+
+task automatic test_smoke_mode(int mode);
+  checker_setup();
+  void'(new_read(mode, '{3000}));
+  void'(new_read(mode, '{1500, 2100}));
+  run_reads();
+endtask
+
+task automatic test_back_to_back();
+  checker_setup();
+  void'(new_read(ModeDual, '{3000, 3000, 2048, 4100}));
+  void'(new_read(ModeDual, '{1500, 2500}));
+  run_reads();
+endtask
+
+// Segment ends at and around the sector's end
+task automatic test_lengths();
+  checker_setup();
+  void'(new_read(ModeDual, '{1024, 2049, 1034, 2111, 1088, 3137}));
+  void'(new_read(ModeDual, '{1}));
+  void'(new_read(ModeDual, '{10}));
+  void'(new_read(ModeDual, '{63}));
+  void'(new_read(ModeDual, '{64}));
+  void'(new_read(ModeDual, '{65}));
+  void'(new_read(ModeDual, '{4096}));
+  run_reads();
+endtask
+
+// Gate falls inside a body, then inside a tail, each followed by a clean read
+task automatic test_gate_fall();
+  read_plan read;
+  checker_setup();
+  read = new_read(ModeDual, '{3000, 2000});
+  read.sectors[0].gate_fall_col = 1500;
+  void'(new_read(ModeDual, '{2000}));
+  read = new_read(ModeDual, '{4000});
+  read.sectors[0].gate_fall_col = 2048 + 20;
+  void'(new_read(ModeDual, '{2000}));
+  read = new_read(ModeDual, '{1200});
+  read.sectors[0].gate_fall_col = 1024 + 3;
+  void'(new_read(ModeDual, '{1500}));
+  run_reads();
+endtask
+
+// Long ready-low stretches that cover sector ends
+task automatic test_ready_hold();
+  read_plan read;
+  packet_check.check_latency = 0;
+  checker_setup();
+  read = new_read(ModeDual, '{2500, 2500, 2500, 2500, 2500});
+  play_reads();
+  fork
+    follow_rates();
+  join_none
+  for (int s = 0; s < 4; s++) begin
+    wait_play_clock(read.sectors[s].end_clock - 300 + 200 * s);
+    sink.hold_low = 1;
+    repeat (600 + 400 * s) @(posedge clk);
+    sink.hold_low = 0;
+  end
+  drain();
+endtask
+
+// Back-to-back short sectors at the minimum preamble
+task automatic test_short_sectors();
+  int lengths[$];
+  checker_setup();
+  repeat (12) lengths.push_back(1100);
+  void'(new_read(ModeDual, lengths));
+  run_reads();
+endtask
+
+// Sectors of the shortest extent that is guaranteed back to back, then one shorter
+task automatic test_min_sectors();
+  int lengths[$];
+  repeat (12) lengths.push_back(717);
+  lengths.push_back(200);
+  repeat (4) lengths.push_back(717);
+  void'(new_read(ModeDual, lengths));
+  run_reads();
+endtask
+
+// First sync mark destroyed, and one between good sectors
+task automatic test_sync_miss();
+  read_plan read;
+  checker_setup();
+  read = new_read(ModeDual, '{2000, 2000, 1500});
+  read.sectors[0].sync_destroyed = 1;
+  read = new_read(ModeDual, '{1800, 1800, 1800});
+  read.sectors[1].sync_destroyed = 1;
+  run_reads();
+endtask
+
+// A read whose descriptor comes only after its gate fell, then ordinary reads
+task automatic test_no_desc();
+  read_plan read;
+  checker_setup();
+  read = new_read(ModeDual, '{1500});
+  read.sectors[0].desc_delay = 2000000;
+  void'(new_read(ModeDual, '{1500, 1500}));
+  void'(new_read(ModeDual, '{2000}));
+  play_reads();
+  read.sectors[0].desc_delay = reads[0].fall_clock + 40 - read.sectors[0].start_clock;
+  ctrl.pending[0].not_before = reads[0].fall_clock + 40;
+  fork
+    follow_rates();
+  join_none
+  drain();
+endtask
+
+// Descriptor late but inside the sync window
+task automatic test_late_desc();
+  read_plan read;
+  checker_setup();
+  read = new_read(ModeDual, '{2000, 2000});
+  read.sectors[0].desc_delay = LateDescClocks;
+  read = new_read(ModeDual, '{2000, 2000});
+  read.sectors[1].desc_delay = LateDescClocks;
+  run_reads();
+endtask
+
+// A table swap taken at every sector start, alternating two different tables. The old copy
+// stays busy until the previous sector has left, so the sectors are long enough for that.
+task automatic test_swap_every();
+  read_plan read;
+  int lengths[$];
+  int swaps = 0;
+  bit done;
+  checker_setup();
+  repeat (6) lengths.push_back(6000);
+  read = new_read(ModeDual, lengths);
+  play_reads();
+  fork
+    follow_rates();
+  join_none
+  for (int s = 0; s + 1 < read.sectors.size(); s++) begin
+    wait_play_clock(read.sectors[s].start_clock + 30);
+    load_shadow_entries((s % 2 == 0) ? bank_script_alt : bank_script, mode_bank[ModeDual],
+                        read.sectors[s+1].start_clock, done);
+    if (!done) continue;
+    request_swap();
+    swaps++;
+  end
+  drain();
+  $display("swap_every: %0d swaps requested for %0d sector starts, %0d shadow writes refused",
+           swaps, read.sectors.size() - 1, refused_writes);
+  if (refused_writes == 0 || swaps < read.sectors.size() - 2) begin
+    $error("swaps were not exercised on every sector");
+    errors++;
+  end
+endtask
+
+// Thermal asperity on a used reader, and one on the unused reader
+task automatic test_asperity();
+  read_plan  read;
+  asperity_t asperity;
+  read = new_read(ModeDual, '{3000});
+  read = new_read(ModeConv, '{3000});
+  plant.write_media(reads);
+  plant.sample_media(reads);
+  asperity.start_sample = 4 * reads[0].sectors[0].col_clock[980];
+  asperity.length = 256;
+  asperity.readers = 2'b01;
+  plant.asperities.push_back(asperity);
+  asperity.start_sample = 4 * reads[1].sectors[0].col_clock[1000];
+  asperity.readers = 2'b10;
+  plant.asperities.push_back(asperity);
+  run_reads();
+
+  // The burst on reader 0 covers about 210 columns
+  if (packet_check.erased_columns[reads[0].sectors[0].tag] < 200) begin
+    $error("only %0d erased columns under a 256-sample asperity",
+           packet_check.erased_columns[reads[0].sectors[0].tag]);
+    errors++;
+  end
+endtask
+
+// Holds back the descriptors of a read until release_read
+function automatic void hold_read(read_plan read);
+  foreach (ctrl.pending[i])
+  foreach (read.sectors[s])
+  if (ctrl.pending[i].sector == read.sectors[s]) ctrl.pending[i].not_before = 1 << 30;
+endfunction
+
+function automatic void release_read(read_plan read);
+  foreach (ctrl.pending[i])
+  foreach (read.sectors[s])
+  if (ctrl.pending[i].sector == read.sectors[s]) ctrl.pending[i].not_before = 0;
+endfunction
+
+// Hardware reset in mid-traffic, with a descriptor and an APB read in its first clock
+task automatic test_hw_reset();
+  read_plan first_read;
+  read_plan second_read;
+  logic [31:0] value;
+  int reset_clocks;
+  checker_setup();
+  first_read = new_read(ModeDual, '{3000, 3000, 3000});
+  second_read = new_read(ModeDual, '{2000, 2000});
+  second_read.gap_cols = 12000;
+  play_reads();
+  hold_read(second_read);
+  wait_play_clock(first_read.sectors[2].start_clock + 300);
+
+  // The reset covers the gate fall, so no sector is cut by the release
+  reset_clocks = first_read.fall_clock + 10 - play_clock;
+  #(HalfPeriod / 3);
+  rst_n = 0;
+  ctrl.pending.delete();
+  ctrl.plan_read(second_read);
+  repeat (reset_clocks - 1) @(negedge clk);
+  if (!desc_valid) begin
+    $error("no descriptor presented during the reset");
+    errors++;
+  end
+  fork
+    apb.read(RegId, value, apb_error);
+    begin
+      @(negedge clk);
+      ctrl.accepted.items.delete();
+      packet_check.restart();
+      rst_n = 1;
+      open_dumps();
+    end
+  join
+  if (apb_error || value !== IdValue) begin
+    $error("ID read in the first clock after reset: PSLVERR %0b data 0x%08x", apb_error, value);
+    errors++;
+  end
+  if (ctrl.accepted.items.size() == 0 || ctrl.accepted.items[0] != second_read.sectors[0]) begin
+    $error("descriptor held through the reset not taken in the first clocks after it");
+    errors++;
+  end
+  setup_registers();
+  drain();
+endtask
+
+// Datapath reset in mid-traffic, with a descriptor and an APB read as soon as it ends
+task automatic test_dp_reset();
+  read_plan first_read;
+  read_plan second_read;
+  logic [31:0] value;
+  logic [31:0] status;
+  int accepted_before;
+  checker_setup();
+  packet_check.check_latency = 0;
+  first_read = new_read(ModeDual, '{3000, 3000, 3000});
+  second_read = new_read(ModeDual, '{2000, 2000});
+  second_read.gap_cols = 3000;
+  play_reads();
+  hold_read(second_read);
+  fork
+    follow_rates();
+  join_none
+  wait_play_clock(first_read.sectors[1].start_clock + 700);
+  apb.write_ok(RegCtrl, CtrlDpReset);
+  accepted_before = ctrl.accepted.items.size();
+  release_read(second_read);
+
+  // Poll until the flush is over, then read again at once
+  status = StatusFlushBusy;
+  while ((status & StatusFlushBusy) != 0 && play_clock < second_read.rise_clock)
+    apb.read_ok(RegStatus, status);
+  apb.read_ok(RegId, value);
+  if (value !== IdValue) begin
+    $error("ID read after the datapath reset gave 0x%08x", value);
+    errors++;
+  end
+  if ((status & StatusFlushBusy) != 0) begin
+    $error("datapath reset still busy at the next read");
+    errors++;
+  end
+  $display("datapath reset: %0d descriptors taken by the end of the flush",
+           ctrl.accepted.items.size() - accepted_before);
+  drain();
+endtask
+
+// Sixteen 4 KiB sectors mixing modes at their highest rates
+task automatic test_throughput();
+  read_plan read = new();
+  int modes[16] = '{2, 0, 1, 2, 2, 1, 0, 2, 1, 1, 2, 0, 0, 2, 1, 2};
+  checker_setup();
+  if (freq_ppm == 0) plant.freq_offset = 0.001;
+  foreach (modes[i])
+    read.sectors.push_back(new_sector(modes[i], modes[i] == ModeConv ? 32768 : 16384));
+  mark_last(read);
+  reads.push_back(read);
+  run_reads();
+endtask
+
+task automatic run_test();
+  void'($value$plusargs("bank=%d", default_bank));
+  mode_bank = '{default_bank, default_bank, default_bank};
+  void'($value$plusargs("bank_conv=%d", mode_bank[ModeConv]));
+  void'($value$plusargs("bank_srtr=%d", mode_bank[ModeSrtr]));
+  void'($value$plusargs("bank_dual=%d", mode_bank[ModeDual]));
+  void'($value$plusargs("snr=%f", default_snr));
+  plant.snr_db = default_snr;
+  if ($value$plusargs("freq_ppm=%d", freq_ppm)) plant.freq_offset = real'(freq_ppm) * 1.0e-6;
+  plant.preamble_len = preamble_len;
+  plant.sync_pattern = SyncPattern;
+  plant.start_lag = StartLagSamples - GateLeadSamples;
+  case (test_name)
+    "smoke": test_smoke();
+    "smoke_conv": test_smoke_mode(ModeConv);
+    "smoke_srtr": test_smoke_mode(ModeSrtr);
+    "back_to_back": test_back_to_back();
+    "lengths": test_lengths();
+    "gate_fall": test_gate_fall();
+    "ready_hold": test_ready_hold();
+    "short_sectors": begin
+      preamble_len = MinPreambleLen;
+      plant.preamble_len = preamble_len;
+      test_short_sectors();
+    end
+    "min_sectors": begin
+      preamble_len = MinPreambleLen;
+      plant.preamble_len = preamble_len;
+      test_min_sectors();
+    end
+    "sync_miss": test_sync_miss();
+    "no_desc": test_no_desc();
+    "late_desc": test_late_desc();
+    "swap_every": test_swap_every();
+    "asperity": test_asperity();
+    "registers": test_registers();
+    "hw_reset": test_hw_reset();
+    "dp_reset": test_dp_reset();
+    "throughput": test_throughput();
+    default: $fatal(1, "unknown test %s", test_name);
+  endcase
+endtask
