@@ -1,0 +1,117 @@
+#!/usr/bin/env python3
+"""Compare the front-end beats of one testbench run with the reference model."""
+import os
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, os.environ.get("SRDC_MODEL_DIR",
+                                  str(Path(__file__).resolve().parents[1] / "model")))
+import srdc_model as model  # noqa: E402
+
+FE_FIELDS = [
+    "bl_shift", "gain_shift", "gain_init", "asym", "ta_thresh", "ta_shift", "guard",
+    "nco_step", "acq_kp_shift", "acq_ki_shift", "trk_kp_shift", "trk_ki_shift", "acq_len",
+    "preamble_len", "sync_pattern", "sync_mask", "sync_tol", "sync_win_start",
+    "sync_win_len", "r1_phase", "slip_thresh", "slip_len",
+]
+END_LATENCY = 20
+ST_SYNC_MISS = 1
+ST_TRUNCATED = 4
+ST_NO_SLOT = 64
+
+
+def read_sectors(run_dir):
+    sectors = []
+    for line in (run_dir / "sectors.txt").read_text().split("\n"):
+        words = line.split()
+        if not words:
+            continue
+        info = {words[i]: int(words[i + 1]) for i in range(0, len(words), 2)}
+        info["cfg"] = {name: info[name] for name in FE_FIELDS}
+        info["cfg"]["asym"] = (info["cfg"]["asym"] + 128) % 256 - 128
+        sectors.append(info)
+    return sectors
+
+
+def read_beats(run_dir):
+    beats = {}
+    for line in (run_dir / "rtl.txt").read_text().split("\n"):
+        words = line.split()
+        if not words or words[0] != "beat":
+            continue
+        values = [int(w) for w in words[1:]]
+        sector, hist, sos, eos, empty, ncol, status = values[:7]
+        cols = [values[7 + 3 * i : 10 + 3 * i] for i in range(4)]
+        beats.setdefault(sector, []).append(
+            {"hist": hist, "sos": sos, "eos": eos, "empty": empty, "ncol": ncol,
+             "status": status, "cols": cols})
+    return beats
+
+
+def compare(run_dir):
+    run_dir = Path(run_dir)
+    afe = np.loadtxt(run_dir / "afe.txt", dtype=np.int64).reshape(-1, 2, 4)
+    afe = np.transpose(afe, (1, 0, 2))
+    sectors = read_sectors(run_dir)
+    beats = read_beats(run_dir)
+    failures = []
+    for s in sectors:
+        idx = s["sector"]
+        start = s["start"]
+        if s["cut"]:
+            continue
+        qa = s["abort"] if s["abort"] >= 0 else None
+        if qa is not None and qa <= s["ctx"]:
+            continue
+        stop = start + (qa + 64 if qa is not None else s["end"] - start + 64)
+        exp = model.frontend_sector(afe[:, start:stop, :], s["cfg"], s["mode"], s["length"],
+                                    qv=s["ctx"], qa=qa)
+        got = beats.get(idx, [])
+        status = (0 if s["slot"] else ST_NO_SLOT) | exp["status"]
+        problems = []
+        if qa is None and exp["qe"] + END_LATENCY != s["end"] - start:
+            problems.append(f"sec_end at sector clock {s['end'] - start}, "
+                            f"model {exp['qe'] + END_LATENCY}")
+        if exp["slips"] != s["slips"] and s["slot"]:
+            problems.append(f"slips {s['slips']}, model {exp['slips']}")
+        data = s["slot"] and exp["length"] > 0
+        if not data:
+            if len(got) != 1 or not got[0]["empty"] or got[0]["status"] != status:
+                problems.append(f"expected one empty beat with status {status:#x}, got "
+                                f"{[(b['empty'], b['status']) for b in got]}")
+        else:
+            cols = [c for b in got for c in b["cols"][: b["ncol"]]]
+            lanes = np.array(cols).T if cols else np.zeros((3, 0), dtype=np.int64)
+            n = exp["length"] + model.EQ_HIST
+            if lanes.shape[1] != n:
+                problems.append(f"{lanes.shape[1]} columns, model {n}")
+            else:
+                for name, row in (("lane0", 0), ("lane1", 1), ("erase", 2)):
+                    want = {"lane0": exp["x0"], "lane1": exp["x1"],
+                            "erase": exp["erase"].astype(np.int64)}[name]
+                    bad = np.nonzero(lanes[row] != want)[0]
+                    if len(bad):
+                        c = bad[0]
+                        problems.append(f"{name} differs in {len(bad)} columns, first at column "
+                                        f"{c - model.EQ_HIST}: {lanes[row][c]} vs {want[c]}")
+            if got and got[-1]["status"] != status:
+                problems.append(f"eos status {got[-1]['status']:#x}, model {status:#x}")
+            if s["slot"] and s["erased"] != exp["erase_cols"]:
+                problems.append(f"erased columns {s['erased']}, model {exp['erase_cols']}")
+        if problems:
+            failures.append(f"sector {idx}: " + "; ".join(problems))
+    return failures
+
+
+def main():
+    failures = compare(sys.argv[1])
+    for line in failures:
+        print("MISMATCH", line)
+    print("model comparison:", "pass" if not failures else f"{len(failures)} sectors differ")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,86 @@
+#!/usr/bin/env python3
+"""Build and run the timing-recovery testbench, then compare with the model."""
+import argparse
+import os
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+FILES = [line for line in (ROOT / "rtl/srdc_frontend.f").read_text().split() if line]
+FILES.append("dv/timing/srdc_timing_tb.sv")
+TESTS = [
+    ("dual", 1),
+    ("conv", 2),
+    ("srtr", 3),
+    ("mixed", 4),
+    ("positions", 5),
+    ("sync_miss", 6),
+    ("abort", 7),
+    ("late_ctx", 8),
+    ("slots", 9),
+    ("asperity", 10),
+    ("asperity_r0", 11),
+    ("phase_step", 12),
+    ("resets", 13),
+    ("retire_abort", 14),
+    ("no_hold", 15),
+]
+
+
+def build(build_dir):
+    cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
+           "-Wno-style", "-O2", "-Irtl", "--top-module", "srdc_timing_tb",
+           "--Mdir", str(build_dir / "obj"), "-o", "Vtb", "-j", "2"] + FILES
+    result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
+    if result.returncode != 0:
+        print(result.stdout[-3000:], result.stderr[-3000:])
+    return result.returncode == 0
+
+
+def run_test(build_dir, name, seed):
+    run_dir = build_dir / "run" / name
+    run_dir.mkdir(parents=True, exist_ok=True)
+    cmd = [str(build_dir / "obj" / "Vtb"), f"+test={name}", f"+seed={seed}", f"+dump={run_dir}"]
+    try:
+        result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=600)
+    except subprocess.TimeoutExpired:
+        return False, "timeout"
+    log = result.stdout + result.stderr
+    (run_dir / "sim.log").write_text(log)
+    if result.returncode != 0 or f"PASS {name}" not in log:
+        lines = [line for line in log.split("\n") if "ERROR" in line or "Assertion" in line]
+        return False, "; ".join(lines[:4]) or f"simulator exit {result.returncode}"
+    model = subprocess.run([sys.executable, str(ROOT / "dv/timing/compare_model.py"),
+                            str(run_dir)], cwd=ROOT, capture_output=True, text=True)
+    out = (model.stdout + model.stderr).strip().split("\n")
+    if model.returncode != 0:
+        return False, "; ".join(out[-3:])
+    return True, out[-1]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("tests", nargs="*", help="test names, all by default")
+    parser.add_argument("--build-dir", default=str(ROOT / "build" / "frontend"))
+    args = parser.parse_args()
+    build_dir = Path(args.build_dir).resolve()
+    build_dir.mkdir(parents=True, exist_ok=True)
+    if not build(build_dir):
+        print("build failed")
+        return 1
+    passed = failed = 0
+    for name, seed in TESTS:
+        if args.tests and name not in args.tests:
+            continue
+        ok, note = run_test(build_dir, name, seed)
+        print(f"{'PASS' if ok else 'FAIL'} {name} (seed {seed}): {note}")
+        passed += ok
+        failed += not ok
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 and passed > 0 else 1
+
+
+if __name__ == "__main__":
+    os.environ.setdefault("PYTHONDONTWRITEBYTECODE", "1")
+    sys.exit(main())

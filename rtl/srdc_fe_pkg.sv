@@ -1,0 +1,62 @@
+// Front-end widths, latencies and types
+package srdc_fe_pkg;
+
+  import srdc_pkg::*;
+
+  typedef logic signed [SampleW-1:0] sample_t;
+  typedef sample_t [SamplesPerClk-1:0] clk_samples_t;
+
+  // Ingress
+  localparam int signed AgcLevel = 48;
+  localparam int unsigned IngressLat = 7;
+  localparam int unsigned DistMax = 511;
+  localparam int unsigned DistW = 9;
+
+  // NCO, in units of 2^-22 ADC samples
+  localparam int unsigned PhaseFrac = 22;
+  localparam int unsigned PhaseW = PhaseFrac + 2;
+  localparam int unsigned PosW = PhaseW + 3;
+  localparam int unsigned MuW = 8;
+  localparam int unsigned IntegW = 30;
+  localparam int unsigned ErrW = 12;
+  localparam int unsigned TimingLag = 12;
+
+  // Sector bookkeeping
+  localparam int unsigned SecClkW = 20;
+  localparam int unsigned SecSmpW = SecClkW + 2;
+  localparam int unsigned SmpIdxW = 20;
+  localparam int unsigned AbortGap = 16;
+  localparam int unsigned MinWinStart = 64;
+  localparam int unsigned RingDepth = 32;
+  localparam int unsigned RingAddrW = $clog2(RingDepth);
+
+  // Interpolator taps, the clock's samples with one before and four after
+  localparam int unsigned WinLen = SamplesPerClk + 5;
+
+  // Markers that travel with a clock's samples through the ingress
+  typedef struct packed {
+    logic sec_start;
+    logic run_start;
+    logic run;
+    logic aborted;
+    logic gen;
+  } mark_t;
+
+  // One recovered instant of both readers
+  typedef struct packed {
+    sample_t y1;
+    sample_t y0;
+    logic f1;
+    logic f0;
+  } rsample_t;
+
+  function automatic sample_t sat_sample(logic signed [23:0] value);
+    if (value > 24'sd127) begin
+      return 8'sd127;
+    end else if (value < -24'sd128) begin
+      return -8'sd128;
+    end
+    return value[SampleW-1:0];
+  endfunction
+
+endpackage
