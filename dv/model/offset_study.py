@@ -1,0 +1,351 @@
+#!/usr/bin/env python3
+"""Offset-tracking settle rate of the head-offset estimator candidates on the plant."""
+
+import argparse
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+
+import srdc_float as plant  # noqa: E402
+
+SEED = 20261220
+SNR_DB = 18.0
+WINDOW = 256
+BOXCAR = 8
+NUM_BINS = 16
+BIN_CENTERS = np.linspace(-0.2, 2.7, NUM_BINS)
+BOUNDARIES = (BIN_CENTERS[:-1] + BIN_CENTERS[1:]) / 2
+
+STEPS = 200
+STEP_COLUMNS = 4096
+SETTLE_COLUMNS = 2048
+OFFSET_MAX = 2.5
+TARGET_RATE = 0.95
+
+DESIGN_OFFSET = 1.25
+TRAIN_COLUMNS = 40000
+CAL_OFFSETS = np.linspace(-0.3, 2.8, 32)
+CAL_COLUMNS = 16384
+EDGE = 8
+
+THR_FRAC = 12
+THR_MAX = 0xFFFF
+DEC_TAP_MAX = 15
+WEIGHT_MAX = 127
+HYST_FRACTION = 0.25
+
+# Rows of plant.media for the written tracks -1, 0, 1 and 2
+ROW_BELOW = 0
+ROW_TRACK0 = 1
+ROW_TRACK1 = 2
+ROW_ABOVE = 3
+
+
+def plant_lanes(mode, offset_nm, columns, rng):
+    """ADC-scale lane samples [2, columns] and the levels of the four written tracks."""
+    islands = plant.media(columns + 2 * EDGE, mode, rng)
+    x = plant.lanes(islands, mode, offset_nm, SNR_DB, rng)[:, EDGE:-EDGE].astype(np.int64)
+    levels = (2 * islands["bits"] - 1)[:, EDGE:-EDGE]
+    return x, levels
+
+
+def shift(v, k):
+    """v[n + k], zero outside the stream."""
+    out = np.zeros_like(v)
+    if k > 0:
+        out[:-k] = v[k:]
+    elif k < 0:
+        out[-k:] = v[:k]
+    else:
+        out[:] = v
+    return out
+
+
+def sides(v):
+    return shift(v, -1) + shift(v, 1)
+
+
+def slicer(v):
+    return np.where(v >= 0, 1, -1)
+
+
+def least_squares(columns, target):
+    a = np.stack(columns, axis=1).astype(float)
+    return np.linalg.lstsq(a, np.asarray(target, dtype=float), rcond=None)[0]
+
+
+def to_weight(value):
+    return int(np.clip(np.round(value), -WEIGHT_MAX - 1, WEIGHT_MAX))
+
+
+# Offline design of the estimator words
+
+
+def design_decision_taps(mode, rng):
+    """Three taps per lane and track, scaled so the largest is 15."""
+    x, levels = plant_lanes(mode, DESIGN_OFFSET, TRAIN_COLUMNS, rng)
+    columns = [shift(x[lane], k) for lane in range(2) for k in (-1, 0, 1)]
+    taps = np.zeros((2, 2, 3), dtype=np.int64)
+    for track, row in enumerate((ROW_TRACK0, ROW_TRACK1)):
+        f = least_squares(columns, levels[row])
+        taps[track] = np.round(f / np.abs(f).max() * DEC_TAP_MAX).reshape(2, 3)
+    return taps
+
+
+def design_dual_weights(rng):
+    """Centre and side weights of the own, near and far tracks at the design offset.
+
+    Lane 0 sees track 1 at Ty - offset (near) and track -1 at Ty + offset
+    (far). Lane 1 sees track 0 far and track 2 near, so one set serves both.
+    """
+    x, levels = plant_lanes(plant.MODE_DUAL, DESIGN_OFFSET, TRAIN_COLUMNS, rng)
+    rows = (ROW_BELOW, ROW_TRACK0, ROW_TRACK1, ROW_ABOVE)
+    fits = []
+    for lane in range(2):
+        columns = []
+        for row in rows:
+            columns += [levels[row], sides(levels[row])]
+        fits.append(least_squares(columns, x[lane]))
+    lane0, lane1 = fits
+    own = (lane0[2:4] + lane1[4:6]) / 2
+    near = (lane0[4:6] + lane1[6:8]) / 2
+    far = (lane0[0:2] + lane1[2:4]) / 2
+    return {
+        "own_c": to_weight(own[0]),
+        "own_s": to_weight(own[1]),
+        "near_c": to_weight(near[0]),
+        "near_s": to_weight(near[1]),
+        "far_c": to_weight(far[0]),
+        "far_s": to_weight(far[1]),
+    }
+
+
+def design_srtr_weight(rng):
+    """Weight of each half-bit neighbour of the other track in an SRTR lane."""
+    x, levels = plant_lanes(plant.MODE_SRTR, DESIGN_OFFSET, TRAIN_COLUMNS, rng)
+    pair = shift(levels[ROW_TRACK1], -1) + levels[ROW_TRACK1]
+    return to_weight(least_squares([levels[ROW_TRACK0], pair], x[0])[1])
+
+
+def decisions(x, taps):
+    out = []
+    for track in range(2):
+        z = sum(taps[track][lane][k + 1] * shift(x[lane], k) for lane in range(2) for k in (-1, 0, 1))
+        out.append(slicer(z))
+    return out
+
+
+# Per-column products of the candidates
+
+
+def outer_cancelled(x, dec, w):
+    """Recommended dual-reader estimator.
+
+    Each lane removes its own track and the side terms of the cross track,
+    decides the outer track from what is left, removes it too and correlates
+    the rest with the cross-track decision.
+    """
+    d0, d1 = dec
+    products = []
+    for lane, own, cross, cross_c, cross_s, outer_c in (
+        (0, d0, d1, w["near_c"], w["near_s"], w["far_c"]),
+        (1, d1, d0, w["far_c"], w["far_s"], w["near_c"]),
+    ):
+        e = x[lane] - w["own_c"] * own - w["own_s"] * sides(own)
+        f = e - cross_s * sides(cross)
+        outer = slicer(f - cross_c * cross)
+        products.append((f - outer_c * outer) * cross)
+    return np.stack(products)
+
+
+def own_removed(x, dec, w):
+    d0, d1 = dec
+    e0 = x[0] - w["own_c"] * d0 - w["own_s"] * sides(d0)
+    e1 = x[1] - w["own_c"] * d1 - w["own_s"] * sides(d1)
+    return np.stack([e0 * d1, e1 * d0])
+
+
+def srtr_decision_aided(x, dec, w):
+    """Own-track amplitude of each SRTR lane after removing the other track."""
+    d0, d1 = dec
+    odd = x[1] - w * (d0 + shift(d0, 1))
+    even = x[0] - w * (shift(d1, -1) + d1)
+    return np.stack([odd * d1, even * d0])
+
+
+def energy(x, dec, w):
+    return np.stack([x[0] * x[0], x[1] * x[1]])
+
+
+def sum_difference(x, dec, w):
+    return np.stack([(x[0] + x[1]) ** 2, (x[0] - x[1]) ** 2])
+
+
+# Bin decision
+
+
+def truth_bin(offset_nm):
+    return int(np.argmin(np.abs(BIN_CENTERS - offset_nm)))
+
+
+def threshold_table(cal_sums):
+    """LOWER and UPPER words of every bin (Q4.12) and the hysteresis.
+
+    The boundaries come from a quadratic fit of the log ratio of the
+    calibration sums against offset, which smooths the calibration noise.
+    """
+    fit = np.polyfit(CAL_OFFSETS, np.log(cal_sums[:, 0] / cal_sums[:, 1]), 2)
+    boundary = np.exp(np.polyval(fit, BOUNDARIES)) * (1 << THR_FRAC)
+    boundary = np.clip(np.round(boundary), 0, THR_MAX).astype(np.int64)
+    lower = np.concatenate([[0], boundary])
+    upper = np.concatenate([boundary, [THR_MAX]])
+    hyst = int(round(HYST_FRACTION * np.median(np.diff(boundary))))
+    return lower, upper, hyst
+
+
+class Tracker:
+    """Boxcar over the last eight windows and the bin in force with hysteresis."""
+
+    def __init__(self, table, bin_init):
+        self.lower, self.upper, self.hyst = table
+        self.bin = bin_init
+        self.history = []
+
+    def window(self, rising, falling):
+        self.history = (self.history + [(rising, falling)])[-BOXCAR:]
+        total_rising = sum(h[0] for h in self.history)
+        total_falling = sum(h[1] for h in self.history)
+        if total_rising <= 0 or total_falling <= 0:
+            return self.bin
+        scaled = total_rising << THR_FRAC
+        c = self.bin
+        low_ok = c == 0 or scaled >= max(int(self.lower[c]) - self.hyst, 0) * total_falling
+        high_ok = c == NUM_BINS - 1 or scaled < (int(self.upper[c]) + self.hyst) * total_falling
+        if not (low_ok and high_ok):
+            self.bin = sum(int(scaled >= int(self.lower[b]) * total_falling) for b in range(1, NUM_BINS))
+        return self.bin
+
+
+# Measurement
+
+
+class Estimator:
+    def __init__(self, mode, products, rng):
+        self.mode = mode
+        self.products = products
+        self.taps = design_decision_taps(mode, rng)
+        self.weights = design_dual_weights(rng) if mode == plant.MODE_DUAL else design_srtr_weight(rng)
+        self.table = self.calibrate(rng)
+
+    def window_sums(self, x):
+        columns = self.products(x, decisions(x, self.taps), self.weights)
+        count = x.shape[1] // WINDOW
+        sums = columns[:, : count * WINDOW].reshape(2, count, WINDOW).sum(axis=2)
+        return sums[::-1] if self.swap else sums
+
+    def calibrate(self, rng):
+        self.swap = False
+        totals = []
+        for offset in CAL_OFFSETS:
+            x, _ = plant_lanes(self.mode, offset, CAL_COLUMNS, rng)
+            totals.append(self.window_sums(x).sum(axis=1))
+        totals = np.array(totals, dtype=float)
+
+        # The ratio must rise with offset, so swap the sums of one that falls
+        self.swap = bool(totals[-1, 0] / totals[-1, 1] < totals[0, 0] / totals[0, 1])
+        return threshold_table(totals[:, ::-1] if self.swap else totals)
+
+    def track(self, offsets, rng, sectors=False):
+        """Bin in force after every window of a run of steps.
+
+        With sectors set, every step is a sector of its own that starts from
+        the final bin of the one before, as software would set bank_init.
+        """
+        tracker = Tracker(self.table, bin_init=0)
+        in_force = []
+        for offset in offsets:
+            if sectors:
+                tracker = Tracker(self.table, bin_init=tracker.bin)
+            x, _ = plant_lanes(self.mode, offset, STEP_COLUMNS, rng)
+            for rising, falling in self.window_sums(x).T:
+                in_force.append(tracker.window(int(rising), int(falling)))
+        return np.array(in_force).reshape(len(offsets), -1)
+
+
+def settle_rates(in_force, offsets):
+    """Share of steps within one bin of truth from column 2,048 to the next
+    step, and share within one bin at column 2,048."""
+    truth = np.array([truth_bin(o) for o in offsets])
+    first = SETTLE_COLUMNS // WINDOW - 1
+    error = np.abs(in_force - truth[:, None])
+    return np.all(error[:, first:] <= 1, axis=1).mean(), (error[:, first] <= 1).mean()
+
+
+CANDIDATES = {
+    "dual": {
+        "energy ratio": energy,
+        "sum/difference": sum_difference,
+        "cross-track, own removed": own_removed,
+        "cross-track, outer cancelled": outer_cancelled,
+    },
+    "srtr": {
+        "energy ratio": energy,
+        "own-track, cross removed": srtr_decision_aided,
+    },
+}
+RECOMMENDED = {"dual": "cross-track, outer cancelled", "srtr": None}
+MODES = {"dual": plant.MODE_DUAL, "srtr": plant.MODE_SRTR}
+
+
+def study(key, seed, sectors):
+    offsets = np.random.default_rng(seed).uniform(0.0, OFFSET_MAX, STEPS)
+    results = {}
+    estimators = {}
+    for name, products in CANDIDATES[key].items():
+        estimator = Estimator(MODES[key], products, np.random.default_rng([seed, 1]))
+        in_force = estimator.track(offsets, np.random.default_rng([seed, 2]), sectors)
+        results[name] = settle_rates(in_force, offsets)
+        estimators[name] = estimator
+    return results, estimators
+
+
+def print_words(estimator):
+    lower, upper, hyst = estimator.table
+    print(f"  decision taps [track][lane][k = -1, 0, 1]: {estimator.taps.tolist()}")
+    print(f"  weights: {estimator.weights}")
+    print(f"  LOWER: {lower.tolist()}")
+    print(f"  UPPER: {upper.tolist()}")
+    print(f"  HYST: {hyst}")
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="offset-tracking settle rate per mode")
+    parser.add_argument("--mode", choices=sorted(MODES), nargs="+", default=["dual", "srtr"])
+    parser.add_argument("--seed", type=int, default=SEED)
+    parser.add_argument("--sectors", action="store_true", help="restart the estimator at every step")
+    parser.add_argument("--words", action="store_true", help="print the designed estimator words")
+    args = parser.parse_args(argv)
+
+    met = True
+    print(f"{STEPS} steps in 0 to {OFFSET_MAX} nm held {STEP_COLUMNS} columns, SNR {SNR_DB:g} dB, {NUM_BINS} bins")
+    print("mode  estimator                      within one bin from 2048  at 2048")
+    for key in args.mode:
+        results, estimators = study(key, args.seed, args.sectors)
+        for name, (held, at_limit) in results.items():
+            mark = "  recommended" if name == RECOMMENDED[key] else ""
+            print(f"{key:5s} {name:30s} {held:24.3f}  {at_limit:7.3f}{mark}")
+        if RECOMMENDED[key] is None:
+            met = False
+        else:
+            met = met and results[RECOMMENDED[key]][0] >= TARGET_RATE
+            if args.words:
+                print_words(estimators[RECOMMENDED[key]])
+    print(f"target {TARGET_RATE:.2f} within one bin from column 2048: {'met' if met else 'missed'}")
+    return 0 if met else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
