@@ -183,7 +183,8 @@ Output stream
 -------------
 
 Every sector gives exactly one packet, in the order in which the sectors
-were paired with descriptors. Beat ``j`` of a packet carries columns ``4j``
+were paired with descriptors. The exception is a sector removed by a datapath
+reset, which gives no packet and only a ``FLUSHED`` status record. Beat ``j`` of a packet carries columns ``4j``
 to ``4j+3``. Byte ``2i+t`` of ``TDATA`` (bits ``16i+8t+7`` to ``16i+8t``)
 holds column ``4j+i`` of track ``t``:
 
@@ -203,9 +204,9 @@ holds column ``4j+i`` of track ``t``:
 sector whose length is not a multiple of four has the bytes of the missing
 columns cleared. In conventional mode the track 1 bytes are zero and their
 ``TKEEP`` bits are clear. A sector that produced no columns is one beat with
-``TKEEP`` all zero and ``TLAST`` set. A sector whose data was cut by an
-output overflow ends with an extra beat with ``TKEEP`` all zero and ``TLAST``
-set. Otherwise ``TLAST`` is on the last data beat. ``TUSER`` carries the tag
+``TKEEP`` all zero and ``TLAST`` set. A packet cut by an
+output overflow or closed by a datapath reset ends with an extra beat with
+``TKEEP`` all zero and ``TLAST`` set. Otherwise ``TLAST`` is on the last data beat. ``TUSER`` carries the tag
 on every beat and the status on the ``TLAST`` beat.
 
 Sector status bits:

@@ -171,15 +171,37 @@ registers, tables, counters and status FIFO alone. The sequence is:
    while ``flush_req_o`` is high. A read whose gate rises in that time gets
    no sector and is treated like a ``DESC_LATE`` sector, so its descriptor
    does not pair with a later read.
-2. The output stage finishes the beat it presents, closes an open packet with
-   ``TRUNCATED`` (this packet gives its own ``sector_done_i`` and record),
-   and raises ``flush_ack_i`` for one clock.
-3. ``flush_o`` is high for exactly one clock, the clock after
+2. The output stage lets the beat it presents finish its handshake. If a
+   packet is still open at the port, the output stage closes it with one more
+   beat that has ``TKEEP`` all zero, ``TLAST`` set and ``TRUNCATED`` as its
+   status. That packet gives its own ``sector_done_i`` and record once the
+   closing beat has left.
+3. With no beat presented and no packet open, the output stage raises
+   ``flush_ack_i`` for exactly one clock, at least one clock after the
+   ``sector_done_i`` of a closed packet. ``flush_req_o`` is still high in that
+   clock. No ``sector_done_i`` and no beat come in the ``flush_ack_i`` clock
+   or in the ``flush_o`` clock.
+4. ``flush_o`` is high for exactly one clock, the clock after
    ``flush_ack_i``, and every datapath unit clears itself in that clock.
-4. In the following clocks the sequencer writes one ``FLUSHED`` record per
+   ``flush_req_o`` is low again in it.
+5. In the following clocks the sequencer writes one ``FLUSHED`` record per
    clock for every sector that was paired and had not reached
-   ``sector_done_i``, oldest first. Then ``STATUS.FLUSH_BUSY`` falls and
-   ``INT_STATUS.FLUSH_DONE`` is set.
+   ``sector_done_i``, oldest first. A retired descriptor whose empty packet
+   had not left is one of them, and its record has ``FLUSHED`` added to its
+   status. Then ``STATUS.FLUSH_BUSY`` falls and ``INT_STATUS.FLUSH_DONE`` is
+   set.
+
+Every sector that was paired before the reset therefore has exactly one
+record, and it has either a packet or ``FLUSHED`` in that record, never both.
+A sector whose first beats were already in the output FIFO but not yet at the
+port is flushed and gives no packet.
+
+Example: descriptors 256, 257 and 258 (``last``) form one read, and
+``CTRL.DP_RESET`` is written while the packet of 256 is leaving and 257 is on
+the media. The packet of 256 ends with a closing beat and a record with
+``TRUNCATED``. Sector 257 gets a ``FLUSHED`` record and no packet. Descriptor
+258 is retired as an empty packet with ``ABANDONED`` once the ``FLUSHED``
+record is written.
 
 ``desc_ready_o`` can be high again from the clock after ``flush_o``, so a
 descriptor offered in that clock is taken. The next sector starts at the next
@@ -226,8 +248,6 @@ Concurrent events
      - The counter holds the increment.
    * - ``INT_STATUS`` bit cleared in the clock its event occurs
      - The bit stays set.
-   * - ``flush_ack_i`` and ``sector_done_i``
-     - The sector gets its normal record, not ``FLUSHED``.
    * - Gate falls in the clock a late descriptor would pair
      - The sector is ``DESC_LATE`` and the descriptor is retired.
 

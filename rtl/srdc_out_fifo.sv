@@ -3,7 +3,9 @@
 // the front one of which drives the port. A data beat that finds the data area
 // full is dropped with the rest of its sector, and the sector's TLAST then
 // goes in as a TKEEP-zero closing beat with OVERFLOW, using the entries held
-// in reserve above the data area.
+// in reserve above the data area. On a datapath reset request we let the
+// presented beat go, close an open packet with a TKEEP-zero TRUNCATED beat and
+// then pulse flush_ack_o once.
 module srdc_out_fifo
   import srdc_pkg::*;
 #(
@@ -143,6 +145,7 @@ module srdc_out_fifo
   logic [SlotW-1:0] open_slot_q;
   logic [LenW-1:0] cols_sent_q;
   logic close_now;
+  logic flush_acked_q, ack_now;
   entry_t flush_close;
 
   assign pop = out_valid_q && m_axis_tready_i;
@@ -257,6 +260,10 @@ module srdc_out_fifo
 
   assign cols_total = cols_sent_q + LenW'(keep_cols(out_keep));
 
+  // One acknowledge per request. It can only follow the closing beat's sector_done_o by a clock or
+  // more, because the port must be empty when it is decided.
+  assign ack_now = flush_req_i && !flush_acked_q && !out_valid_q && !pkt_open_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pkt_open_q         <= 1'b0;
@@ -268,12 +275,14 @@ module srdc_out_fifo
       sector_done_info_o <= '0;
       overflow_cols_o    <= '0;
       flush_ack_o        <= 1'b0;
+      flush_acked_q      <= 1'b0;
     end else if (flush_i) begin
       pkt_open_q      <= 1'b0;
       cols_sent_q     <= '0;
       sector_done_o   <= 1'b0;
       overflow_cols_o <= '0;
       flush_ack_o     <= 1'b0;
+      flush_acked_q   <= 1'b0;
     end else begin
       sector_done_o   <= 1'b0;
       overflow_cols_o <= dropped_cols;
@@ -292,7 +301,8 @@ module srdc_out_fifo
           sector_done_info_o.columns  <= cols_total;
         end
       end
-      flush_ack_o <= flush_req_i && !out_valid_q && !pkt_open_q;
+      flush_ack_o   <= ack_now;
+      flush_acked_q <= flush_req_i && (flush_acked_q || ack_now);
     end
   end
 
@@ -318,7 +328,11 @@ module srdc_out_fifo
   // Every TLAST that comes in goes into the RAM, as a data beat or as a closing beat
   `SRDC_ASSERT(TlastNeverLost, push_i && push_last_i |-> wr_en, clk_i, rst_ni)
   `SRDC_ASSERT(NoEmptyBeatMidSector, push_i && push_keep_i == '0 |-> push_last_i, clk_i, rst_ni)
-  `SRDC_ASSERT(FlushAckIdle, flush_ack_o && flush_req_i |-> !m_axis_tvalid_o, clk_i, rst_ni)
+
+  // Datapath reset handshake
+  `SRDC_ASSERT(FlushAckOnRequest, flush_ack_o |-> flush_req_i, clk_i, rst_ni)
+  `SRDC_ASSERT(FlushAckPulse, flush_ack_o |=> !flush_ack_o, clk_i, rst_ni)
+  `SRDC_ASSERT(QuietAfterAck, flush_acked_q |-> !m_axis_tvalid_o && !sector_done_o, clk_i, rst_ni)
 
   `SRDC_COVER(CoverDrop, drop_beat, clk_i, rst_ni)
   `SRDC_COVER(CoverDropOnLast, drop_beat && push_last_i, clk_i, rst_ni)

@@ -489,6 +489,7 @@ module srdc_sequencer
                retire_valid_o && !retire_ready_i && !dp_reset_i |=> retire_valid_o && $stable
                (retire_tag_o) && $stable(retire_status_o), clk_i, rst_ni)
   `SRDC_ASSERT(AckOnlyWhenAsked, flush_ack_i |-> flush_req_o, clk_i, rst_ni)
+  `SRDC_ASSERT(AckWithoutDone, flush_ack_i |-> !sector_done_i, clk_i, rst_ni)
 
   // Sector framing
   `SRDC_ASSERT(EndNeedsContext, end_now |-> !cur_wait_q, clk_i, rst_ni)

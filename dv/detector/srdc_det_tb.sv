@@ -95,6 +95,23 @@ module srdc_det_tb;
     end
   end
 
+  // Datapath reset handshake as the sequencer expects it
+  bit packet_open = 1'b0;
+  bit acked = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (rst_n && !flush && tvalid && tready) packet_open <= !tlast;
+    if (rst_n) begin
+      if (flush_ack && !flush_req) $error("flush_ack without flush_req");
+      if (flush_ack && acked) $error("second flush_ack for one request");
+      if (flush_ack && packet_open) $error("flush_ack with a packet open at the port");
+      if ((flush_ack || acked) && sector_done)
+        $error("sector_done in or after the flush_ack clock");
+      if ((flush_ack || acked) && tvalid) $error("TVALID in or after the flush_ack clock");
+    end
+    acked <= rst_n && !flush && (acked || flush_ack);
+  end
+
   // Stimulus
   task automatic read_header(int fd);
     int unsigned v[11];
@@ -213,8 +230,8 @@ module srdc_det_tb;
     eq_valid = 1'b0;
     flush = 1'b0;
     flush_req = 1'b0;
-    eq_beat  = '0;
-    eq_hdr   = '0;
+    eq_beat = '0;
+    eq_hdr = '0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     repeat (3) @(negedge clk);
@@ -235,12 +252,13 @@ module srdc_det_tb;
         repeat ($urandom_range(flush_delay)) @(negedge clk);
         flush_req = 1'b1;
         while (!flush_ack) @(negedge clk);
+        @(negedge clk);
         flush_req = 1'b0;
         flush = 1'b1;
         @(negedge clk);
         flush = 1'b0;
         $fwrite(fd_out, "flush\n");
-        sectors_in = 0;
+        sectors_in   = 0;
         packets_base = packets;
         slots_opened = slots_done;
       end else begin

@@ -30,6 +30,7 @@ module srdc_reasm_tb;
   int unsigned flush_after = 0;
   int unsigned reset_after = 0;
   int unsigned flush_on_first = 0;
+  int unsigned flush_mid_packet = 0;
   string out_dir = ".";
 
   // DUT signals
@@ -353,6 +354,21 @@ module srdc_reasm_tb;
     end
   end
 
+  // Datapath reset handshake
+  bit acked = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      if (flush_ack && !flush_req) $error("flush_ack without flush_req");
+      if (flush_ack && acked) $error("second flush_ack for one request");
+      if (flush_ack && packet_open) $error("flush_ack with a packet open at the port");
+      if ((flush_ack || acked) && sector_done)
+        $error("sector_done in or after the flush_ack clock");
+      if ((flush_ack || acked) && tvalid) $error("TVALID in or after the flush_ack clock");
+    end
+    acked <= rst_n && !flush && (acked || flush_ack);
+  end
+
   // Datapath reset in mid-traffic
   task automatic datapath_reset();
     @(negedge clk);
@@ -360,8 +376,14 @@ module srdc_reasm_tb;
     if (flush_on_first != 0) begin
       while (!(tvalid && !packet_open)) @(negedge clk);
     end
+    if (flush_mid_packet != 0) begin
+      while (!packet_open) @(negedge clk);
+    end
     flush_req = 1'b1;
     while (!flush_ack) @(negedge clk);
+
+    // Like the sequencer, hold the request through the acknowledge clock and flush in the next
+    @(negedge clk);
     $fwrite(fd_sec, "flush\n");
     flush_req = 1'b0;
     flush = 1'b1;
@@ -428,6 +450,7 @@ module srdc_reasm_tb;
     void'($value$plusargs("flush_after=%d", flush_after));
     void'($value$plusargs("reset_after=%d", reset_after));
     void'($value$plusargs("flush_on_first=%d", flush_on_first));
+    void'($value$plusargs("flush_mid_packet=%d", flush_mid_packet));
     void'($value$plusargs("out=%s", out_dir));
     void'($urandom(seed));
 

@@ -481,6 +481,15 @@ module srdc_seqregs_tb;
     if (rst_n && flush_ack && !flush_req) fail("flush_ack_i without flush_req_o");
   end
 
+  // Clock of the last acknowledge, and records pushed since reset
+  int unsigned ack_cyc;
+  int stat_pushes = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && flush_ack) ack_cyc = cyc;
+    if (rst_n && stat_push) stat_pushes++;
+  end
+
   // Context seen by the datapath matches the current sector
   always @(posedge clk) begin
     if (rst_n && sec_ctx_valid && sec_has_slot) begin

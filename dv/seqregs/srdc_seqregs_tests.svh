@@ -609,6 +609,41 @@ task automatic test_dp_reset();
       "dp reset");
 endtask
 
+// Datapath reset with no packet open at the output, so every paired sector is flushed
+task automatic test_dp_reset_idle();
+  int pushes_before;
+
+  out_hold = 1;
+  out_open_head = 0;
+  push_desc(230, 40, 0);
+  push_desc(231, 40, 0);
+  push_desc(232, 400, 0);
+  push_desc(233, 40, 1);
+  tick(3);
+  read_gate = 1;
+  while (start_log.size() < 3) tick();
+  tick(20);
+  ack_delay = 5;
+  pushes_before = stat_pushes;
+  wr(AddrCtrl, 32'h1);
+  wait_cycles_until(100, flush, "flush pulse");
+  expect_eq("flush_o in the clock after the acknowledge", cyc, ack_cyc + 1);
+  expect_eq("records before the flush", stat_pushes, pushes_before);
+  out_hold  = 0;
+  read_gate = 0;
+  tick(5);
+  push_desc(234, 40, 1);
+  read_gate = 1;
+  tick(60);
+  read_gate = 0;
+  wait_idle();
+  rd_expect(AddrIntStatus, 32'h10, 32'h10);
+  expect_eq("flush pulses", flush_count, 1);
+  check_records(
+      '{rec(230, Flushed), rec(231, Flushed), rec(232, Flushed), rec(233, Abandoned), rec(234)},
+      "dp reset idle");
+endtask
+
 // Hardware reset in mid-traffic, with a descriptor and an APB access right after
 task automatic test_hw_reset();
   int unsigned release_cyc;
@@ -862,6 +897,7 @@ task automatic run_one(input string name, input string only);
     "min_sector": test_min_sector();
     "stat_full": test_stat_full();
     "dp_reset": test_dp_reset();
+    "dp_reset_idle": test_dp_reset_idle();
     "hw_reset": test_hw_reset();
     "counters": test_counters();
     "random": test_random();
@@ -883,6 +919,7 @@ task automatic run_all(input string only);
       "min_sector",
       "stat_full",
       "dp_reset",
+      "dp_reset_idle",
       "hw_reset",
       "counters",
       "random"
