@@ -371,23 +371,24 @@ FE_RESET = {
     "ta_shift": 4,
     "guard": 16,
     "nco_step": 0x400000,
-    "acq_kp_shift": 3,
-    "acq_ki_shift": 8,
-    "trk_kp_shift": 5,
-    "trk_ki_shift": 11,
+    "acq_kp_shift": 7,
+    "acq_ki_shift": 7,
+    "trk_kp_shift": 6,
+    "trk_ki_shift": 7,
     "acq_len": 96,
     "preamble_len": 128,
     "sync_pattern": 0xA3C5,
     "sync_mask": 0xFFFF,
     "sync_tol": 2,
-    "sync_win_start": 96,
-    "sync_win_len": 96,
+    "sync_win_start": 64,
+    "sync_win_len": 256,
     "r1_phase": 0,
     "slip_thresh": 64,
     "slip_len": 16,
 }
 
 SLICE_LEVEL = 48
+STRONG_LEVEL = 24
 INGRESS_DELAY = 7
 LOOP_DELAY = 12
 PHASE_ONE = 1 << 22
@@ -456,9 +457,9 @@ def ingress(afe, cfg, mode, qv):
             low[reader] += (16 * total - low[reader]) >> cfg["ta_shift"]
             asperity = (abs(low[reader]) >> 6) > cfg["ta_thresh"]
             for i in range(4):
-                raw = x[i] == -128 or x[i] == 127 or asperity
-                dist[reader] = 0 if raw else min(dist[reader] + 1, DIST_MAX)
-                flag[reader, 4 * q + i] = dist[reader] <= cfg["guard"]
+                clipped = x[i] == -128 or x[i] == 127
+                dist[reader] = 0 if asperity else min(dist[reader] + 1, DIST_MAX)
+                flag[reader, 4 * q + i] = clipped or dist[reader] <= cfg["guard"]
 
             step_b[reader] = (err_b << 8) >> cfg["bl_shift"] if cfg["bl_shift"] else 0
             step_g[reader] = (err_g << 8) >> cfg["gain_shift"] if cfg["gain_shift"] else 0
@@ -494,6 +495,28 @@ def interpolate(z, flag, m, f):
     return y, fa or fb or fc or fe
 
 
+def mm_error(y, k, dual, strong_only=False):
+    """Mueller-Muller error of recovered sample k > 0.
+
+    In dual-reader mode each reader's decision first takes a quarter of the
+    other reader's sample away, which removes most of the cross-track pulse.
+    With strong_only, a term with a sample below STRONG_LEVEL counts as zero.
+    """
+    if strong_only and min(abs(y[0][k]), abs(y[0][k - 1])) < STRONG_LEVEL:
+        return 0
+    if not dual:
+        now = 1 if y[0][k] >= 0 else -1
+        old = 1 if y[0][k - 1] >= 0 else -1
+        return y[0][k] * old - y[0][k - 1] * now
+    error = 0
+    for reader in range(2):
+        other = 1 - reader
+        now = 1 if 4 * y[reader][k] - y[other][k] >= 0 else -1
+        old = 1 if 4 * y[reader][k - 1] - y[other][k - 1] >= 0 else -1
+        error += y[reader][k] * old - y[reader][k - 1] * now
+    return error
+
+
 def sync_word(bits, k, srtr):
     word = 0
     for i in range(16):
@@ -509,7 +532,8 @@ def frontend_sector(afe, cfg, mode, length, qv=0, qa=None):
     [2, clocks, 4], with enough clocks to cover the sector's extent. qa is
     the sector clock of an abort, if any. Returns the lane columns -8 .. L-1
     (L counts the complete columns), their erasure flags, the status, the
-    extent end qe and every recovered instant as (n, mu).
+    extent end qe, every recovered instant as (n, mu) and, per sector clock,
+    the NCO step and the timing error.
     """
     mode = norm_mode(mode)
     srtr = mode == MODE_SRTR
@@ -529,11 +553,14 @@ def frontend_sector(afe, cfg, mode, length, qv=0, qa=None):
     integ = 0
     errors = {}
     frozen_t = {}
+    steps = {}
     ks = None
     closed = False
     win_lo = cfg["sync_win_start"]
     win_hi = win_lo + cfg["sync_win_len"]
     qe = None
+    nominal = ((cfg["preamble_len"] + 16 + length) * spc * cfg["nco_step"]) >> 22
+    miss_end = max(-(-max(nominal, win_hi) // 4) - 1, qv)
 
     for q in range(qv, stop):
         if qe is not None and q > qe:
@@ -542,14 +569,20 @@ def frontend_sector(afe, cfg, mode, length, qv=0, qa=None):
         # Loop filter
         late = q - LOOP_DELAY
         err = errors[late] if late >= qv and not frozen_t[late] else 0
-        acq = late - qv < cfg["acq_len"]
-        kp = cfg["acq_kp_shift"] if acq else cfg["trk_kp_shift"]
-        ki = cfg["acq_ki_shift"] if acq else cfg["trk_ki_shift"]
-        step = cfg["nco_step"] + (integ >> 8) + ((err << 8) >> kp)
+        since = late - qv
+        acq = since < cfg["acq_len"]
+        hold = since < cfg["acq_len"] // 2
+        gear = 0 if since < 8 * cfg["acq_len"] else 1 if since < 32 * cfg["acq_len"] else 2
+        kp = cfg["acq_kp_shift"] if acq else min(15, cfg["trk_kp_shift"] + gear)
+        ki = cfg["acq_ki_shift"] if acq else min(15, cfg["trk_ki_shift"] + 2 * gear)
+        step = cfg["nco_step"] + (integ >> 8) + ((err << 14) >> kp)
         step = min(PHASE_WRAP - 1, max(PHASE_ONE, step))
-        integ = min(INTEG_MAX, max(-INTEG_MAX - 1, integ + ((err << 16) >> ki)))
+        if not hold:
+            integ = min(INTEG_MAX, max(-INTEG_MAX - 1, integ + ((err << 16) >> ki)))
+        steps[q] = step
 
         # Instants of this clock
+        gated = mode == MODE_CONV and q - qv >= cfg["acq_len"]
         total = 0
         frozen = False
         count = 0
@@ -573,9 +606,7 @@ def frontend_sector(afe, cfg, mode, length, qv=0, qa=None):
             clock_of.append(q)
             bits.append(1 if y0 >= 0 else 0)
             if k > 0:
-                d_now = 1 if y0 >= 0 else -1
-                d_old = 1 if y[0][k - 1] >= 0 else -1
-                total += y0 * d_old - y[0][k - 1] * d_now
+                total += mm_error(y, k, mode == MODE_DUAL, gated)
             frozen |= f0 or (mode == MODE_DUAL and f1)
             all_late &= n >= win_hi
 
@@ -586,6 +617,8 @@ def frontend_sector(afe, cfg, mode, length, qv=0, qa=None):
                     ks = k
                     last = ks + length if not srtr else ks + 2 * length + 1
         phase = phase + count * step - PHASE_WRAP
+        if mode == MODE_DUAL:
+            total >>= 1
         errors[q] = total
         frozen_t[q] = frozen
 
@@ -598,8 +631,10 @@ def frontend_sector(afe, cfg, mode, length, qv=0, qa=None):
 
         if ks is None and not closed and all_late:
             closed = True
-            nominal = ((cfg["preamble_len"] + 16 + length) * spc * cfg["nco_step"]) >> 22
-            qe = max(-(-max(nominal, win_hi) // 4) - 1, qv)
+
+        # A missed mark ends on the nominal extent, not when the window is seen to close
+        if ks is None and q == miss_end:
+            qe = miss_end
         if ks is not None and qe is None and len(y[0]) > last:
             qe = clock_of[last]
 
@@ -607,10 +642,11 @@ def frontend_sector(afe, cfg, mode, length, qv=0, qa=None):
         raise ValueError("the stimulus ends inside the sector's extent")
     status = 0
     aborted = qa is not None and (qe is None or qa <= qe)
+    trace = {"slips": slips, "qe": qe, "instants": instants, "steps": steps, "errors": errors, "frozen": frozen_t}
     if ks is None:
-        status |= ST_SYNC_MISS if closed else 0
+        status |= ST_SYNC_MISS if closed or not aborted else 0
         status |= ST_TRUNCATED if aborted else 0
-        return {"length": 0, "status": status, "sync_found": False, "slips": slips, "qe": qe, "instants": instants}
+        return dict(trace, length=0, status=status, sync_found=False)
 
     k0 = ks + spc
     available = len(y[0])
@@ -621,7 +657,7 @@ def frontend_sector(afe, cfg, mode, length, qv=0, qa=None):
     else:
         count = length
     if count == 0 and aborted:
-        return {"length": 0, "status": status, "sync_found": True, "slips": slips, "qe": qe, "instants": instants}
+        return dict(trace, length=0, status=status, sync_found=True, ks=ks)
 
     columns = np.arange(-EQ_HIST, count)
     lanes = np.zeros((2, len(columns)), dtype=np.int64)
@@ -643,19 +679,17 @@ def frontend_sector(afe, cfg, mode, length, qv=0, qa=None):
             lanes[0, i], fa = sample(0, k0 + c)
             fb = False
         erase[i] = fa or fb
-    return {
-        "length": count,
-        "status": status,
-        "sync_found": True,
-        "ks": ks,
-        "qe": qe,
-        "x0": lanes[0],
-        "x1": lanes[1],
-        "erase": erase,
-        "slips": slips,
-        "erase_cols": int(erase[EQ_HIST:].sum()),
-        "instants": instants,
-    }
+    return dict(
+        trace,
+        length=count,
+        status=status,
+        sync_found=True,
+        ks=ks,
+        x0=lanes[0],
+        x1=lanes[1],
+        erase=erase,
+        erase_cols=int(erase[EQ_HIST:].sum()),
+    )
 
 
 # Bank entries as register words

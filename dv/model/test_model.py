@@ -461,8 +461,18 @@ def test_gain_loop_and_freeze():
 def test_erasure_guard_and_asperity():
     x = np.zeros(32, dtype=np.int64)
     x[5] = -128
+    x[20] = 127
     _, flag, _ = model.ingress(afe_from_samples(x), quiet_cfg(guard=3), 2, 0)
-    assert list(np.nonzero(flag[0])[0]) == [5, 6, 7, 8]
+    assert list(np.nonzero(flag[0])[0]) == [5, 20]
+
+    # The guard extends only the asperity flag, here of clock 2
+    x = np.zeros(32, dtype=np.int64)
+    x[8:12] = 100
+    x[13] = 127
+    _, flag, _ = model.ingress(afe_from_samples(x), quiet_cfg(guard=3, ta_shift=0, ta_thresh=99), 2, 0)
+    assert list(np.nonzero(flag[0])[0]) == [8, 9, 10, 11, 12, 13, 14]
+    _, flag, _ = model.ingress(afe_from_samples(x), quiet_cfg(guard=0, ta_shift=0, ta_thresh=99), 2, 0)
+    assert list(np.nonzero(flag[0])[0]) == [8, 9, 10, 11, 13]
 
     x = np.full(32, 100)
     _, flag, _ = model.ingress(afe_from_samples(x), quiet_cfg(ta_shift=0, ta_thresh=99), 2, 0)
@@ -500,12 +510,143 @@ def marked_stream(mark, position, total, rng, spacing=1):
 
 
 def test_nco_example_instants():
-    afe = afe_from_samples(np.zeros(4 * 40, dtype=np.int64))
+    afe = afe_from_samples(np.zeros(4 * 50, dtype=np.int64))
     cfg = quiet_cfg(nco_step=0x4CCCCD, sync_win_start=64, sync_win_len=16)
     out = model.frontend_sector(afe, cfg, 2, 10)
     first = out["instants"][:7]
     assert first[:4] == [(0, 0), (1, 51), (2, 102), (3, 153)]
     assert [n for n, _ in first[4:7]] == [4, 6, 7]
+
+
+def loop_step(cfg, out, q, integ, kp):
+    """NCO step of clock q by the loop equation, for a run that starts at clock 0."""
+    late = q - model.LOOP_DELAY
+    err = out["errors"][late] if late >= 0 and not out["frozen"][late] else 0
+    step = cfg["nco_step"] + (integ >> 8) + ((err << 14) >> kp)
+    return min((1 << 24) - 1, max(1 << 22, step))
+
+
+@pytest.mark.parametrize("acq_len", [40, 41])
+def test_integrator_holds_for_half_the_acquisition(acq_len):
+    rng = np.random.default_rng(11)
+    x0 = rng.integers(-60, 61, 4 * 70)
+    cfg = quiet_cfg(acq_len=acq_len, acq_kp_shift=8, acq_ki_shift=6, trk_kp_shift=10, trk_ki_shift=9, nco_step=0x4CCCCD, preamble_len=0, sync_win_start=64, sync_win_len=16)
+    out = model.frontend_sector(afe_from_samples(x0), cfg, 0, 200)
+    hold = acq_len // 2
+    assert hold == 20
+
+    # Only the proportional path moves the step while the integrator holds
+    for q in range(model.LOOP_DELAY + hold + 1):
+        assert out["steps"][q] == loop_step(cfg, out, q, 0, 8)
+    assert sum(out["errors"][q] != 0 for q in range(hold)) > hold // 2
+
+    # The error of clock 20 is the first one integrated
+    first = out["errors"][hold]
+    assert first != 0 and not out["frozen"][hold]
+    integ = (first << 16) >> 6
+    q = model.LOOP_DELAY + hold + 1
+    assert out["steps"][q] == loop_step(cfg, out, q, integ, 8)
+
+
+def test_integrator_runs_from_the_start_when_acquisition_is_one_clock():
+    rng = np.random.default_rng(14)
+    x0 = rng.integers(-60, 61, 4 * 70)
+    cfg = quiet_cfg(acq_len=1, acq_kp_shift=8, acq_ki_shift=6, trk_kp_shift=10, trk_ki_shift=9, nco_step=0x4CCCCD, preamble_len=0, sync_win_start=64, sync_win_len=16)
+    out = model.frontend_sector(afe_from_samples(x0), cfg, 0, 200)
+    q = model.LOOP_DELAY
+    assert out["steps"][q] == loop_step(cfg, out, q, 0, 8)
+    integ = (out["errors"][0] << 16) >> 6
+    assert integ != 0
+    assert out["steps"][q + 1] == loop_step(cfg, out, q + 1, integ, 10)
+
+
+def test_tracking_gears_narrow_the_loop():
+    # With acq_len 2 the gears change at error clocks 16 and 64
+    rng = np.random.default_rng(15)
+    x0 = rng.integers(-60, 61, 4 * 130)
+    cfg = quiet_cfg(acq_len=2, acq_kp_shift=8, acq_ki_shift=6, trk_kp_shift=9, trk_ki_shift=8, nco_step=0x4CCCCD, preamble_len=0, sync_win_start=64, sync_win_len=16)
+    out = model.frontend_sector(afe_from_samples(x0), cfg, 0, 400)
+    assert out["qe"] > model.LOOP_DELAY + 70
+    integ = 0
+    for q in sorted(out["steps"]):
+        since = q - model.LOOP_DELAY
+        kp, ki = (8, 6) if since < 2 else (9, 8) if since < 16 else (10, 10) if since < 64 else (11, 12)
+        assert out["steps"][q] == loop_step(cfg, out, q, integ, kp)
+        if since >= 1 and not out["frozen"][since]:
+            integ += (out["errors"][since] << 16) >> ki
+
+
+def test_dual_detector_takes_a_quarter_of_the_other_reader():
+    # Reader 0 alone would slice 10 as +1, but 4 * 10 - 60 < 0 makes it -1
+    y = [[10, -30], [60, 50]]
+    assert model.mm_error(y, 1, True) == 30 + 10 + 50 - 60
+    assert model.mm_error(y, 1, False) == -30 + 10
+
+    # The first 12 clocks run at the nominal step, so y0 and y1 are the samples
+    rng = np.random.default_rng(21)
+    x0 = rng.integers(-60, 61, 4 * 80)
+    x1 = rng.integers(-60, 61, 4 * 80)
+    cfg = quiet_cfg(preamble_len=0, sync_win_start=64, sync_win_len=16)
+    dual = model.frontend_sector(afe_from_samples(x0, x1), cfg, 2, 200)
+    conv = model.frontend_sector(afe_from_samples(x0, x1), cfg, 0, 200)
+
+    def decide(own, other):
+        return np.where(4 * own - other >= 0, 1, -1)
+
+    d0 = decide(x0, x1)
+    d1 = decide(x1, x0)
+    e_dual = x0[1:] * d0[:-1] - x0[:-1] * d0[1:] + x1[1:] * d1[:-1] - x1[:-1] * d1[1:]
+    d = np.where(x0 >= 0, 1, -1)
+    e_conv = x0[1:] * d[:-1] - x0[:-1] * d[1:]
+    for q in range(model.LOOP_DELAY):
+        low = max(4 * q - 1, 0)
+        assert dual["errors"][q] == int(e_dual[low : 4 * q + 3].sum()) >> 1
+        assert conv["errors"][q] == int(e_conv[low : 4 * q + 3].sum())
+
+
+def test_conventional_detector_drops_weak_terms_after_acquisition():
+    y = [[30, -20, -40], [0, 0, 0]]
+    assert model.mm_error(y, 1, False, True) == 0
+    assert model.mm_error(y, 2, False, True) == 0
+    y[0][1] = -24
+    assert model.mm_error(y, 1, False, True) == -24 - 30 * -1
+
+    # With acq_len 3 the clocks from 3 on are gated, and the first 12 run at the nominal step
+    rng = np.random.default_rng(22)
+    x0 = rng.integers(-60, 61, 4 * 80)
+    cfg = quiet_cfg(acq_len=3, preamble_len=0, sync_win_start=64, sync_win_len=16)
+    out = model.frontend_sector(afe_from_samples(x0), cfg, 0, 200)
+    d = np.where(x0 >= 0, 1, -1)
+    e = x0[1:] * d[:-1] - x0[:-1] * d[1:]
+    strong = (np.abs(x0[1:]) >= 24) & (np.abs(x0[:-1]) >= 24)
+    for q in range(model.LOOP_DELAY):
+        low = max(4 * q - 1, 0)
+        terms = e[low : 4 * q + 3] * (strong[low : 4 * q + 3] if q >= 3 else 1)
+        assert out["errors"][q] == int(terms.sum())
+    assert any(out["errors"][q] != int(e[4 * q - 1 : 4 * q + 3].sum()) for q in range(3, model.LOOP_DELAY))
+
+
+def test_missed_mark_ends_on_the_formula_not_the_window_close():
+    # All -1 samples never match and leave the loop idle, so clock q holds
+    # samples 4q to 4q + 3. The window ends at sample 121, so clock 30 still
+    # has sample 120 inside it and the window is seen to close in clock 31,
+    # while the formula gives qe = ceil(121 / 4) - 1 = 30.
+    x0 = -np.ones(4 * 40, dtype=np.int64)
+    cfg = quiet_cfg(preamble_len=0, sync_tol=0, sync_win_start=64, sync_win_len=57)
+    afe = afe_from_samples(x0)
+    out = model.frontend_sector(afe[:, :31], cfg, 2, 8)
+    assert out["qe"] == 30 and out["status"] == model.ST_SYNC_MISS
+    assert max(out["steps"]) == 30
+
+    # An abort after qe is a normal end, one in qe truncates before the close
+    after = model.frontend_sector(afe, cfg, 2, 8, qa=31)
+    assert after["qe"] == 30 and after["status"] == model.ST_SYNC_MISS
+    inside = model.frontend_sector(afe, cfg, 2, 8, qa=30)
+    assert inside["status"] == model.ST_TRUNCATED
+
+    # A context that comes after the window makes qe the run start
+    late = model.frontend_sector(afe[:, :36], cfg, 2, 8, qv=35)
+    assert late["qe"] == 35 and late["status"] == model.ST_SYNC_MISS
 
 
 @pytest.mark.parametrize("position", [101, 102, 103, 104])
@@ -638,7 +779,8 @@ def test_gate_fall_truncates_and_abandons_the_read():
     descs = [descriptor(3, 20, last=0), descriptor(4, 21, last=0), descriptor(5, 22, last=1)]
     packets = model.sequence(afe, gate, descs, [])
     assert [p["desc"]["tag"] for p in packets] == [20, 21, 22]
-    assert packets[1]["fe"]["status"] == model.ST_TRUNCATED | model.ST_SYNC_MISS
+    # The fall comes at sector sample 276, inside the reset window (64 to 320)
+    assert packets[1]["fe"]["status"] == model.ST_TRUNCATED
     assert packets[2]["retired"] and packets[2]["status"] == model.ST_ABANDONED
 
 
@@ -683,7 +825,10 @@ def test_run_decodes_a_plant_sector(tmp_path, tables):
     length = 1500
     mode = flt.MODE_DUAL
     cfg = dict(model.FE_RESET, **model.DET_RESET)
-    cfg.update(gain_shift=0, nco_step=0x4CCCCD, acq_kp_shift=0, acq_ki_shift=5, trk_kp_shift=2, trk_ki_shift=9, sync_pattern=0xA3C5, sync_win_start=120, sync_win_len=96)
+    # A long preamble gives the loop time to learn the 0.1% offset after the
+    # integrator hold, before the detector gain drops on random data.
+    cfg.update(gain_shift=0, nco_step=0x4CCCCD, acq_len=128, preamble_len=600)
+    cfg.update(sync_pattern=0xA3C5, sync_win_start=620, sync_win_len=240)
     data = rng.integers(0, 2, (2, length))
     written = flt.sector_bits(data, cfg["preamble_len"], cfg["sync_pattern"], 80, rng)
     islands = flt.media(written.shape[1], mode, rng, written)
