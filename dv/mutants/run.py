@@ -1,0 +1,196 @@
+#!/usr/bin/env python3
+"""Apply each enabled mutant to a copy of the tree and run the test named for it."""
+
+import argparse
+import concurrent.futures
+import glob
+import os
+import shlex
+import shutil
+import signal
+import subprocess
+import sys
+import time
+
+from draw import ROOT, UNITS, lint, read_table, write_table
+
+BUILD = os.path.join(ROOT, "build", "mutants")
+SNAPSHOT = os.path.join(BUILD, "tree")
+MAX_JOBS = 3
+MAX_WAIVED = 2
+MAX_BYTES = 2 << 30
+POLL = 2
+
+# Testbench executables, which exist only when the test's own build went through
+BINARIES = {
+    "sova": "build/sova/obj/tb_srdc_sova",
+    "detector": "build/detector/*/obj/Vtb",
+    "engine": "build/engine/obj/srdc_engine_tb",
+    "eq2d": "build/eq/obj/tb_eq",
+    "seqregs": "build/seqregs/obj/srdc_seqregs_tb",
+    "frontend": "build/frontend/obj/Vtb",
+}
+BUILD_FAILED = ("build failed", "build of ")
+
+
+def copy_tree(source, dest):
+    if os.path.exists(dest):
+        shutil.rmtree(dest)
+    shutil.copytree(source, dest, ignore=lambda d, names: [n for n in ("build", ".git") if d == source and n in names])
+
+
+def tree_size(path):
+    total = 0
+    for folder, _, names in os.walk(path):
+        for name in names:
+            try:
+                total += os.path.getsize(os.path.join(folder, name))
+            except OSError:
+                pass
+    return total
+
+
+def run_test(row, dest, timeout):
+    """Run the row's test in dest and classify the outcome."""
+    log_path = os.path.join(dest, "mutant.log")
+    start = time.time()
+    limit = None
+    with open(log_path, "w") as log:
+        # Runs that outlast the clock or flood the disk are stopped, and neither counts as a kill
+        child = subprocess.Popen(shlex.split(row["test"]), cwd=dest, stdout=log, stderr=subprocess.STDOUT,
+                                 start_new_session=True)
+        while child.poll() is None:
+            time.sleep(POLL)
+            if time.time() - start > timeout:
+                limit = "timed out"
+            elif tree_size(dest) > MAX_BYTES:
+                limit = "runaway"
+            if limit:
+                os.killpg(child.pid, signal.SIGKILL)
+                child.wait()
+        code = child.returncode
+    if limit:
+        return limit, time.time() - start
+    with open(log_path, errors="replace") as f:
+        text = f.read()
+    built = glob.glob(os.path.join(dest, BINARIES[row["unit"]])) and not any(m in text for m in BUILD_FAILED)
+    if not built:
+        return "not built", time.time() - start
+    return ("survived" if code == 0 else "killed"), time.time() - start
+
+
+def run_baseline(index, row, timeout):
+    dest = os.path.join(BUILD, f"baseline{index}")
+    copy_tree(SNAPSHOT, dest)
+    result, seconds = run_test(row, dest, timeout)
+    shutil.rmtree(os.path.join(dest, "build"), ignore_errors=True)
+    return {"survived": "passes", "killed": "fails"}.get(result, result), seconds
+
+
+def run_mutant(row, timeout, keep, baseline):
+    if baseline is not None and baseline.result()[0] != "passes":
+        return "baseline fails", 0.0
+    dest = os.path.join(BUILD, row["id"])
+    copy_tree(SNAPSHOT, dest)
+    path = os.path.join(dest, row["file"])
+    with open(path) as f:
+        lines = f.read().split("\n")
+
+    # The recorded line, or else the nearest line that still carries the old text
+    recorded = int(row["line"])
+    matches = sorted((abs(i + 1 - recorded), i + 1) for i, text in enumerate(lines) if text.strip() == row["old"])
+    if not matches or (len(matches) > 1 and matches[0][0] == matches[1][0]):
+        return "line gone", 0.0
+    number = matches[0][1]
+    if number != recorded:
+        print(f"{row['id']}: {row['file']}:{recorded} has moved to line {number}", flush=True)
+        row["line"] = str(number)
+    text = lines[number - 1]
+    lines[number - 1] = text[:len(text) - len(text.lstrip())] + row["new"]
+    with open(path, "w") as f:
+        f.write("\n".join(lines))
+
+    if not lint(dest, row["unit"]):
+        return "not built", 0.0
+    result = run_test(row, dest, timeout)
+    if not keep:
+        shutil.rmtree(os.path.join(dest, "build"), ignore_errors=True)
+    return result
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("-j", "--jobs", type=int, default=MAX_JOBS, help=f"parallel runs, at most {MAX_JOBS}")
+    parser.add_argument("--ids", nargs="*", help="run only these rows")
+    parser.add_argument("--timeout", type=float, default=600, help="wall-clock limit of one run in seconds")
+    parser.add_argument("--keep", action="store_true", help="keep the build output of each mutant copy")
+    parser.add_argument("--no-baseline", action="store_true", help="skip the run of each test on the plain tree")
+    args = parser.parse_args()
+    jobs = max(1, min(args.jobs, MAX_JOBS))
+
+    rows = read_table()
+    waived = [r for r in rows if r["status"] == "waived"]
+    problems = []
+    if len(waived) > MAX_WAIVED:
+        problems.append(f"{len(waived)} rows are waived, at most {MAX_WAIVED} may be")
+    problems += [f"{r['id']}: waived without a reason" for r in waived if r["reason"] in ("", "-")]
+    problems += [f"{r['id']}: unknown status {r['status']}" for r in rows
+                 if r["status"] not in ("enabled", "waived", "waiting")]
+    problems += [f"{r['id']}: unknown unit {r['unit']}" for r in rows if r["unit"] not in UNITS]
+    if problems:
+        print("\n".join(problems))
+        return 1
+
+    chosen = [r for r in rows if r["status"] in ("enabled", "waived") and (not args.ids or r["id"] in args.ids)]
+    if args.ids and len(chosen) != len(args.ids):
+        print("not every id given is an enabled row")
+        return 1
+    if not chosen:
+        print("no enabled mutants")
+        return 1
+
+    # Every run works on one copy of the tree, taken now, so that edits made meanwhile cannot mix in
+    os.makedirs(BUILD, exist_ok=True)
+    copy_tree(ROOT, SNAPSHOT)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        # Each test must pass on the plain tree, or a failure says nothing about the mutant
+        baselines = {}
+        if not args.no_baseline:
+            for row in chosen:
+                if row["test"] not in baselines:
+                    baselines[row["test"]] = pool.submit(run_baseline, len(baselines), row, args.timeout)
+        futures = {row["id"]: pool.submit(run_mutant, row, args.timeout, args.keep, baselines.get(row["test"]))
+                   for row in chosen}
+        for test, future in baselines.items():
+            result, seconds = future.result()
+            print(f"baseline {result:10s} {seconds:6.0f} s  {test}", flush=True)
+        for row in chosen:
+            row["result"], seconds = futures[row["id"]].result()
+            print(f"{row['id']} {row['result']:10s} {seconds:6.0f} s  {row['file']}:{row['line']}  {row['new']}",
+                  flush=True)
+    write_table(rows)
+
+    # Survivors and rows that could not be judged
+    failed = []
+    for row in chosen:
+        if row["result"] == "killed" or (row["result"] == "survived" and row["status"] == "waived"):
+            continue
+        failed.append(row)
+        hint = {
+            "survived": "needs a new test or an equivalence proof",
+            "not built": "does not build, remove the row and draw a replacement",
+            "line gone": "its line is gone, remove the row and draw a replacement",
+            "timed out": "hit the wall-clock limit, which is not a kill",
+            "runaway": f"wrote more than {MAX_BYTES >> 30} GiB and was stopped, which is not a kill",
+            "baseline fails": "cannot run, because its test fails without any mutant",
+        }.get(row["result"], "")
+        print(f"{row['id']}: {row['result']}, {hint}")
+    killed = sum(r["result"] == "killed" for r in chosen)
+    print(f"{killed} of {len(chosen)} mutants killed, {sum(r['status'] == 'waived' for r in chosen)} waived, "
+          f"{sum(r['status'] == 'waiting' for r in rows)} waiting for their unit's tests")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
