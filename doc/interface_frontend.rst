@@ -25,11 +25,14 @@ samples from 0 at sample 0 of that clock, so sample ``i`` of sector clock
 
 The sector runs once its context is known. The run starts at the sector
 clock ``qv``, the first clock at or after the start in which
-``sec_ctx_valid_i`` is high. In that clock the front end latches
+``sec_ctx_valid_i`` is high and which is at least 16 clocks after the most
+recent ``sec_abort_i``. In that clock the front end latches
 ``sec_ctx_i`` (mode, length and ``fe_cfg_t``), ``sec_has_slot_i``,
 ``sec_slot_i``, ``sec_tag_i`` and ``sec_status_i``. Nothing is computed for
 clocks before ``qv``. The sync window still counts from sample 0, so a late
-descriptor shortens the time left to find the mark.
+descriptor, or a start right after an abort, shortens the time left to find
+the mark. For example, a sector that starts 3 clocks after an abort with its
+context already valid runs from sector clock 13.
 
 A mode value of 3 is treated as 2. The number of recovered samples per column
 ``spc`` is 1 in conventional and dual-reader mode and 2 in SRTR mode.
@@ -104,19 +107,25 @@ expects.
 Erasure flags and loop freeze
 -----------------------------
 
-Saturation and thermal asperity set a raw flag per sample. For clock ``q``:
+Saturation and thermal asperity set flags per sample. For clock ``q``:
 
 .. code-block:: text
 
    s      = x[0] + x[1] + x[2] + x[3]
    L      = L + floor((16 * s - L) / 2^ta_shift)
    ta     = floor(|L| / 64) > ta_thresh          (L after the update)
-   raw[i] = (x[i] == -128) or (x[i] == 127) or ta
+   sat[i] = (x[i] == -128) or (x[i] == 127)
 
-The raw flag is extended forward by ``guard`` samples. For each sample in
-order, ``dist`` becomes 0 on a raw flag and ``min(dist + 1, 511)`` otherwise,
-and the sample's erasure flag is ``dist <= guard``. With ``guard`` = 0 only
-the raw flags remain.
+The asperity flag is extended forward by ``guard`` samples. For each sample
+in order, ``dist`` becomes 0 when ``ta`` is set and ``min(dist + 1, 511)``
+otherwise, and the sample's erasure flag is ``sat[i] or dist <= guard``. With
+``guard`` = 0 only the raw flags remain.
+
+A clipped sample is erased alone. The sync mark is written on every track,
+so its runs of equal bits clip the ADC in most sectors (a dual-reader reader
+sees its own track and 0.39 of each neighbour in phase). With the guard
+applied to those samples, the first six to ten data columns of a sector
+would be erased and decoded as coin flips.
 
 A clock ``q`` is frozen when an erasure flag is set on any of its samples of
 a reader that the sector uses: reader 0 in conventional and SRTR mode, both
@@ -191,14 +200,36 @@ flag ``y0[k]``, ``f0[k]`` and the reader 1 sample and flag ``y1[k]``,
 Timing loop
 -----------
 
-The Mueller-Muller detector runs on the reader 0 samples in every mode, in
-SRTR mode on every recovered sample (even and odd):
+The Mueller-Muller detector runs on the reader 0 samples in conventional and
+SRTR mode, in SRTR mode on every recovered sample (even and odd):
 
 .. code-block:: text
 
    d[k] = +1 if y0[k] >= 0 else -1
    e[k] = y0[k] * d[k-1] - y0[k-1] * d[k]      (e[0] = 0)
    E(q) = sum of e[k] over the recovered samples of clock q
+
+In conventional mode, once acquisition is over (error clocks ``m`` with
+``m - qv >= acq_len``), a term counts only when both of its samples are
+strong, ``|y0[k]| >= 24`` and ``|y0[k-1]| >= 24``, and is zero otherwise.
+The decisions on weaker samples are often wrong, and dropping their terms
+cuts the detector noise per unit of phase error by about 40%.
+
+In dual-reader mode it uses both readers, and each decision takes a quarter
+of the other reader's sample away first:
+
+.. code-block:: text
+
+   d0[k] = +1 if 4 * y0[k] - y1[k] >= 0 else -1
+   d1[k] = +1 if 4 * y1[k] - y0[k] >= 0 else -1
+   e[k]  = y0[k] * d0[k-1] - y0[k-1] * d0[k]
+         + y1[k] * d1[k-1] - y1[k-1] * d1[k]   (e[0] = 0)
+   E(q)  = floor((sum of e[k] over the recovered samples of clock q) / 2)
+
+The raw slicer is wrong on about one bit in eight in dual-reader mode, mostly
+because of the other detected track, and those errors cut the detector gain
+to a third. The quarter is close to the cross-track pulse at the reader
+(0.39), and the second reader's error lowers the self-noise further.
 
 A clock is frozen for the timing loop when any of its recovered samples has
 a flag set on a used lane: ``f0`` in conventional and SRTR mode, ``f0`` or
@@ -208,23 +239,35 @@ not frozen, and ``E' = 0`` otherwise, the loop at clock ``q`` is
 
 .. code-block:: text
 
-   acq  = (q - 12) - qv < acq_len
-   hold = (q - 12) - qv < floor(acq_len / 2)
-   kp   = acq_kp_shift if acq else trk_kp_shift
-   ki   = acq_ki_shift if acq else trk_ki_shift
-   T(q) = clamp(nco_step + floor(I / 256) + floor(E' * 2^8 / 2^kp),
+   t    = (q - 12) - qv
+   acq  = t < acq_len
+   hold = t < floor(acq_len / 2)
+   g    = 0 if t < 8 * acq_len, 1 if t < 32 * acq_len, 2 otherwise
+   kp   = acq_kp_shift if acq else min(15, trk_kp_shift + g)
+   ki   = acq_ki_shift if acq else min(15, trk_ki_shift + 2 * g)
+   T(q) = clamp(nco_step + floor(I / 256) + floor(E' * 2^14 / 2^kp),
                 2^22, 2^24 - 1)
    I    = I if hold else clamp(I + floor(E' * 2^16 / 2^ki), -2^29, 2^29 - 1)
 
 ``I`` is the integrator (LSB = ``2^-30`` samples), 0 at ``qv``. ``T(q)`` uses
 ``I`` before the update of clock ``q``. Acquisition lasts ``acq_len`` clocks
-of errors from the run start, and then the tracking gains take over. During
-the first half of acquisition the integrator holds, so the loop pulls in the
-phase before it learns the frequency. Without that hold, the initial phase
+of errors from the run start, and then the tracking gains take over. They
+narrow in two gears, at 8 and 32 times ``acq_len``, each of which halves the
+proportional gain and quarters the integral gain, so the damping stays the
+same while the jitter drops. During the first half of acquisition the
+integrator holds, so the loop pulls in the phase before it learns the
+frequency. Without that hold, the initial phase
 error of up to two bits is integrated into a frequency error that the
-tracking gains remove only slowly. The lower clamp of ``T`` bounds the phase correction in every
-clock, so no clock needs a fifth instant, also in SRTR mode at 1.15 G columns
-per second, where the headroom is only 0.17 of a sample per clock.
+tracking gains remove only slowly. The lower clamp of ``T`` bounds the phase
+correction in every clock, so no clock needs a fifth instant, also in SRTR
+mode at 1.15 G columns per second, where the headroom is only 0.17 of a sample
+per clock.
+
+The detector gain on the 2T preamble is about ten times its gain on random
+data, so the acquisition shifts are chosen for the preamble and the
+tracking shifts for data. The reset values (``kp`` 7 and ``ki`` 7 in
+acquisition, ``kp`` 6 and ``ki`` 7 in tracking, 96 clocks of acquisition)
+pull in a 0.1% frequency offset within the first tracking gear.
 
 Sync-mark search
 ----------------
@@ -375,12 +418,14 @@ outcome depends on how far the sector got:
    * - After ``qe``
      - The sector's beats and status are those of a normal end
 
-An aborted sector never asserts ``sec_end_o``, also when its extent ended
-before the abort and ``sec_end_o`` was still on its way. The abort is then
-the sector's only end. A ``sec_end_o`` in the clock of ``sec_abort_i``
-belongs to a sector whose extent ended before the gate fell, and the
-sequencer should take it as a normal end. The next ``sec_start_i`` must come
-at least 16 clocks after ``sec_abort_i``, so that the abort has left the
+An aborted sector never asserts ``sec_end_o`` after the clock of
+``sec_abort_i``, also when its extent ended before the abort and
+``sec_end_o`` was still on its way. The abort is then the sector's only end.
+A ``sec_end_o`` in the clock of ``sec_abort_i`` belongs to a sector whose
+extent ended before the gate fell, and the sequencer should take it as a
+normal end. The next ``sec_start_i`` may come in any clock after
+``sec_abort_i``. That sector's run waits until 16 clocks after the abort (see
+`Sector timeline`_), so that the aborted sector's clocks have left the
 pipeline before the next sector's clocks enter it.
 
 Retired descriptors
@@ -390,10 +435,14 @@ A descriptor without a sector on the media comes in on ``retire_valid_i``
 with ``retire_tag_i`` and ``retire_status_i``. It is taken in a clock in
 which ``retire_ready_o`` is high, and it leaves as one empty beat with
 ``has_slot`` clear, in order with the sectors. ``retire_ready_o`` is high
-while every earlier sector has sent its closing beat and no sector is running.
-A started sector that still waits for its context does not run yet, so a
-retire is taken then too. A retire taken in the clock in which a sector's
-context becomes valid leaves before that sector's beats.
+while no sector is running and no retired descriptor is still waiting to
+leave. A started sector that still waits for its context does not run yet,
+so a retire is taken then too. A retire waits in a one-entry buffer until
+every sector that had run before it has sent its closing beat, and it leaves
+in the next clock in which no beat of those sectors is sent, before any beat
+of a later sector.
+A retire taken in the clock in which a sector's context becomes valid leaves
+before that sector's beats.
 
 Loop slips
 ----------

@@ -339,23 +339,23 @@ mark and unity gain.
    * - ``FE_GAINS`` 0x010C
      - 3:0
      - ``acq_kp_shift``
-     - 3
+     - 7
    * -
      - 7:4
      - ``acq_ki_shift``
-     - 8
+     - 7
    * -
      - 11:8
      - ``trk_kp_shift``
-     - 5
+     - 6
    * -
      - 15:12
      - ``trk_ki_shift``
-     - 11
+     - 7
    * - ``FE_ACQ`` 0x0110
      - 15:0
      - ``acq_len``
-     - 16
+     - 96
    * -
      - 31:16
      - ``preamble_len``
@@ -363,7 +363,7 @@ mark and unity gain.
    * - ``FE_SYNC`` 0x0114
      - 15:0
      - ``sync_pattern``
-     - 0xA3D6
+     - 0xA3C5
    * -
      - 31:16
      - ``sync_mask``

@@ -16,7 +16,7 @@ module srdc_col_assembly
     input  logic                         port_run_start_i,
     input  logic                         port_busy_i,
     input  logic                         port_live_i,
-    input  logic                         port_gen_i,
+    input  logic     [         GenW-1:0] port_gen_i,
     input  mode_e                        mode_i,
     input  logic     [         LenW-1:0] length_i,
     input  logic                         has_slot_i,
@@ -25,7 +25,7 @@ module srdc_col_assembly
     input  status_t                      status_i,
     // One clock of recovered samples
     input  logic                         run_start_i,
-    input  logic                         gen_i,
+    input  logic     [         GenW-1:0] gen_i,
     input  logic                         abort_i,
     input  logic                         nom_end_i,
     input  logic                         closed_i,
@@ -63,7 +63,8 @@ module srdc_col_assembly
 
   // Sector state
   logic open_q, ended_q, found_q, trunc_q, stream_q, abort_q, closed_q, sync_sent_q;
-  logic srtr_q, conv_q, gen_q;
+  logic srtr_q, conv_q;
+  logic [GenW-1:0] gen_q;
   logic [LenW-1:0] length_q;
   logic has_slot_q;
   logic [SlotW-1:0] slot_q;
@@ -192,16 +193,44 @@ module srdc_col_assembly
   assign closing = (emit && last_beat) || close_empty;
   assign retire_take = retire_valid_i && retire_ready_o;
 
+  // Retired descriptor waiting for the sectors ahead of it
+  // A retire is taken whenever no sector runs at the ports, and leaves once the sectors that
+  // were in flight when it was taken have sent their closing beats.
+  logic retire_pend_q, retire_out, retire_pend_d;
+  logic [1:0] retire_ahead_q;
+  logic [TagW-1:0] retire_tag_q;
+  status_t retire_status_q;
+
+  assign retire_out = retire_pend_q && (retire_ahead_q == '0) && !emit && !close_empty;
+  assign retire_pend_d = (retire_pend_q && !retire_out) || retire_take;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inflight_q <= '0;
       retire_ready_o <= 1'b0;
+      retire_pend_q <= 1'b0;
+      retire_ahead_q <= '0;
     end else if (flush_i) begin
       inflight_q <= '0;
       retire_ready_o <= 1'b0;
+      retire_pend_q <= 1'b0;
+      retire_ahead_q <= '0;
     end else begin
       inflight_q <= inflight_q + 2'(port_run_start_i) - 2'(closing);
-      retire_ready_o <= !port_busy_i && (inflight_q == 2'(closing)) && !retire_take;
+      retire_ready_o <= !port_busy_i && !retire_pend_d;
+      retire_pend_q <= retire_pend_d;
+      if (retire_take) begin
+        retire_ahead_q <= inflight_q - 2'(closing);
+      end else if (retire_pend_q && closing && (retire_ahead_q != '0)) begin
+        retire_ahead_q <= retire_ahead_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (retire_take) begin
+      retire_tag_q <= retire_tag_i;
+      retire_status_q <= retire_status_i;
     end
   end
 
@@ -223,7 +252,7 @@ module srdc_col_assembly
       empty_status_q <= '0;
       srtr_q <= 1'b0;
       conv_q <= 1'b0;
-      gen_q <= 1'b0;
+      gen_q <= '0;
       length_q <= '0;
       has_slot_q <= 1'b0;
       slot_q <= '0;
@@ -364,12 +393,12 @@ module srdc_col_assembly
       beat_d.tag = tag_q;
       beat_d.status = empty_status_q;
       beat_valid_d = 1'b1;
-    end else if (retire_take) begin
+    end else if (retire_out) begin
       beat_d.empty = 1'b1;
       beat_d.sos = 1'b1;
       beat_d.eos = 1'b1;
-      beat_d.tag = retire_tag_i;
-      beat_d.status = retire_status_i;
+      beat_d.tag = retire_tag_q;
+      beat_d.status = retire_status_q;
       beat_valid_d = 1'b1;
     end
   end
@@ -413,7 +442,9 @@ module srdc_col_assembly
   `SRDC_ASSERT(OpenOnlyWhenClosed, run_start_i |-> !open_q, clk_i, rst_ni)
   `SRDC_ASSERT(RingNoOverrun, stream_q |-> (wr_k_q - rd_k_q) <= idx_t'(RingDepth), clk_i, rst_ni)
   `SRDC_ASSERT(OneBeatSource, !(emit && close_empty), clk_i, rst_ni)
-  `SRDC_ASSERT(NoRetireWhileOpen, retire_take |-> !open_q && !empty_pend_q, clk_i, rst_ni)
+  `SRDC_ASSERT(RetireBeforeLaterBeats,
+               retire_pend_q && retire_ahead_q == '0 |-> !emit && !close_empty, clk_i, rst_ni)
+  `SRDC_ASSERT(RetireAheadBounded, retire_pend_q |-> retire_ahead_q <= inflight_q, clk_i, rst_ni)
   `SRDC_ASSERT(InflightBounded, inflight_q != 2'd3, clk_i, rst_ni)
   `SRDC_ASSERT(ReadBehindWrite, emit |-> (col_read_q + ColW'(ncol)) <= complete_q, clk_i, rst_ni)
 

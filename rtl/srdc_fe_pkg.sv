@@ -26,6 +26,7 @@ package srdc_fe_pkg;
   localparam int unsigned SecSmpW = SecClkW + 2;
   localparam int unsigned SmpIdxW = 20;
   localparam int unsigned AbortGap = 16;
+  localparam int unsigned GenW = 4;
   localparam int unsigned MinWinStart = 64;
   localparam int unsigned RingDepth = 32;
   localparam int unsigned RingAddrW = $clog2(RingDepth);
@@ -39,7 +40,7 @@ package srdc_fe_pkg;
     logic run_start;
     logic run;
     logic aborted;
-    logic gen;
+    logic [GenW-1:0] gen;
   } mark_t;
 
   // One recovered instant of both readers

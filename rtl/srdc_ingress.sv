@@ -111,21 +111,21 @@ module srdc_ingress
   logic [SamplesPerClk-1:0] erase_d;
   logic [SamplesPerClk-1:0] erase5_q, erase6_q, erase7_q;
 
-  // Each sample's distance comes straight from the last raw flag at or before
-  // it, so the four samples do not form a chain of increments.
+  // Only the asperity flag is extended. A clipped sample is erased alone, because the sync
+  // mark, written on every track, clips the ADC and a guard would erase the first data columns.
   logic [DistW:0] dist_sum[SamplesPerClk];
 
   always_comb begin
     for (int i = 0; i < SamplesPerClk; i++) begin
       dist_sum[i] = {1'b0, dist_q} + (DistW + 1)'(i + 1);
-      dist_run[i+1] = (dist_sum[i] > (DistW + 1)'(DistMax)) ? DistW'(DistMax) :
-          dist_sum[i][DistW-1:0];
-      for (int j = 0; j <= i; j++) begin
-        if (sat4_q[j] || ta4_q) begin
-          dist_run[i+1] = DistW'(i - j);
-        end
+      if (ta4_q) begin
+        dist_run[i+1] = '0;
+      end else if (dist_sum[i] > (DistW + 1)'(DistMax)) begin
+        dist_run[i+1] = DistW'(DistMax);
+      end else begin
+        dist_run[i+1] = dist_sum[i][DistW-1:0];
       end
-      erase_d[i] = dist_run[i+1] <= DistW'(cfg_i.guard);
+      erase_d[i] = sat4_q[i] || (dist_run[i+1] <= DistW'(cfg_i.guard));
     end
   end
 

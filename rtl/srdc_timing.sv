@@ -62,8 +62,26 @@ module srdc_timing
   localparam int unsigned InterpLat = 7;
   localparam int unsigned AsmLag = 3;
 
+  // Run hold after an abort
+  // A sector may start in any clock after an abort, but its run waits until the aborted
+  // sector's clocks have left the pipeline, as if its context had come late.
+  logic [$clog2(AbortGap+1)-1:0] abort_gap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_gap_q <= '0;
+    end else if (flush_i) begin
+      abort_gap_q <= '0;
+    end else if (sec_abort_i) begin
+      abort_gap_q <= $bits(abort_gap_q)'(AbortGap - 1);
+    end else if (abort_gap_q != '0) begin
+      abort_gap_q <= abort_gap_q - 1'b1;
+    end
+  end
+
   // Sector at the ports
-  logic active_q, latched_q, gen_q;
+  logic active_q, latched_q;
+  logic [GenW-1:0] gen_q;
   logic run_start, run, abort_mark;
   fe_cfg_t cfg_q;
   mode_e mode_q;
@@ -73,7 +91,8 @@ module srdc_timing
   logic [TagW-1:0] tag_q;
   status_t status_q;
 
-  assign run_start = (sec_start_i || (active_q && !latched_q)) && sec_ctx_valid_i && !sec_abort_i;
+  assign run_start = (sec_start_i || (active_q && !latched_q)) && sec_ctx_valid_i && !sec_abort_i &&
+                     (abort_gap_q == '0);
   assign run = run_start || (active_q && latched_q && !sec_start_i && !sec_abort_i);
   assign abort_mark = sec_abort_i && active_q && latched_q;
 
@@ -81,7 +100,7 @@ module srdc_timing
     if (!rst_ni) begin
       active_q  <= 1'b0;
       latched_q <= 1'b0;
-      gen_q     <= 1'b0;
+      gen_q     <= '0;
     end else if (flush_i) begin
       active_q  <= 1'b0;
       latched_q <= 1'b0;
@@ -89,7 +108,7 @@ module srdc_timing
       if (sec_start_i) begin
         active_q  <= 1'b1;
         latched_q <= 1'b0;
-        gen_q     <= !gen_q;
+        gen_q     <= gen_q + 1'b1;
       end
       if (run_start) begin
         latched_q <= 1'b1;
@@ -133,7 +152,7 @@ module srdc_timing
           run_start: run_start,
           run: run,
           aborted: abort_mark,
-          gen: sec_start_i ? !gen_q : gen_q
+          gen: sec_start_i ? gen_q + 1'b1 : gen_q
       };
   assign ing_cfg_o = cfg_q;
 
@@ -387,6 +406,9 @@ module srdc_timing
       .run_start_i(side_y.mark.run_start),
       .valid_i    (valid_y),
       .y_i        (y0_y),
+      .y1_i       (y1_y),
+      .dual_i     (dual),
+      .conv_i     (mode_q == ModeConv),
       .erase_i    (side_y.flag0 | (dual ? side_y.flag1 : '0)),
       .cfg_i      (cfg_q),
       .step_o     (step_loop),
@@ -496,20 +518,7 @@ module srdc_timing
       .sync_slot_o     (sync_slot_o)
   );
 
-  // Spacing of an abort and the next start
-  logic [$clog2(AbortGap+1)-1:0] abort_gap_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      abort_gap_q <= '0;
-    end else if (sec_abort_i) begin
-      abort_gap_q <= $bits(abort_gap_q)'(AbortGap - 1);
-    end else if (abort_gap_q != '0) begin
-      abort_gap_q <= abort_gap_q - 1'b1;
-    end
-  end
-
-  `SRDC_ASSERT(StartAfterAbortGap, sec_start_i |-> abort_gap_q == '0 && !sec_abort_i, clk_i, rst_ni)
+  `SRDC_ASSERT(RunAfterAbortGap, run_start |-> abort_gap_q == '0, clk_i, rst_ni)
   `SRDC_ASSERT(StartWhenIdle, sec_start_i |-> !active_q, clk_i, rst_ni)
   `SRDC_ASSERT(ReaderOneAligned, valid_y == valid_y1, clk_i, rst_ni)
   `SRDC_ASSERT(InstantsOnRun, |valid_b |-> mark_b.run, clk_i, rst_ni)

@@ -1,9 +1,10 @@
 // Mueller-Muller timing loop.
-// Each clock's reader 0 samples give one summed Mueller-Muller error from
-// their slicer decisions. A second-order loop turns the error into the NCO
-// step, with acquisition gains for acq_len clocks from the run start and
-// tracking gains after that, and the step is clamped to at least one sample so
-// no clock needs a fifth instant. The error of clock m sets the step of clock
+// Each clock's recovered samples give one summed Mueller-Muller error, from
+// reader 0 alone or, in dual-reader mode, from both readers with decisions
+// that take out a share of the other reader's track. A second-order loop turns
+// the error into the NCO step, acquisition gains first and tracking gains
+// after acq_len clocks, and the step is clamped to at least one sample so no
+// clock needs a fifth instant. The error of clock m sets the step of clock
 // m + 12, and a long run of large errors counts as a loop slip.
 module srdc_timing_loop
   import srdc_pkg::*;
@@ -16,6 +17,9 @@ module srdc_timing_loop
     input  logic                                  run_start_i,
     input  logic    [SamplesPerClk-1:0]           valid_i,
     input  sample_t [SamplesPerClk-1:0]           y_i,
+    input  sample_t [SamplesPerClk-1:0]           y1_i,
+    input  logic                                  dual_i,
+    input  logic                                  conv_i,
     input  logic    [SamplesPerClk-1:0]           erase_i,
     // The loop reads only its own fields of the sector configuration
     /* verilator lint_off UNUSEDSIGNAL */
@@ -27,6 +31,11 @@ module srdc_timing_loop
   `include "srdc_assert.svh"
 
   localparam int unsigned TermW = SampleW + 2;
+  localparam int unsigned PropScale = 14;
+  localparam int unsigned IntegScale = 16;
+  localparam int unsigned RunW = 21;
+  localparam int unsigned Gear1Shift = 3;
+  localparam int unsigned Gear2Shift = 5;
   localparam int unsigned SumW = PosW + 1;
   localparam logic signed [SumW-1:0] StepMin = SumW'(1) <<< PhaseFrac;
   localparam logic signed [SumW-1:0] StepMax = (SumW'(1) <<< PhaseW) - 1;
@@ -34,71 +43,145 @@ module srdc_timing_loop
   localparam logic signed [IntegW-1:0] IntegMin = -IntegMax - 1;
 
   // Detector terms
-  sample_t y_prev_q;
+  localparam int unsigned CrossW = SampleW + 3;
+  localparam sample_t WeakLevel = sample_t'(AgcLevel / 2);
+
+  sample_t y_prev_q, y1_prev_q;
   logic signed [TermW-1:0] term_d[SamplesPerClk];
+  logic signed [TermW-1:0] term1_d[SamplesPerClk];
   logic [SamplesPerClk-1:0] have_prev;
+  logic [SamplesPerClk-1:0] weak_d, weak_q;
+
+  // In dual-reader mode the decision of one reader is the sign of 4 y - y_other,
+  // which removes most of the other detected track from it. Slicing the raw
+  // sample instead leaves the detector gain at a third of what true bits give.
+  function automatic logic decide(sample_t own, sample_t other, logic use_other);
+    logic signed [CrossW-1:0] value;
+    value = (CrossW'(own) <<< 2) - (use_other ? CrossW'(other) : '0);
+    return value[CrossW-1];
+  endfunction
+
+  function automatic logic is_weak(sample_t value);
+    return (value > -WeakLevel) && (value < WeakLevel);
+  endfunction
+
+  function automatic logic signed [TermW-1:0] mm_term(sample_t latest, sample_t earlier,
+                                                      logic latest_neg, logic earlier_neg);
+    logic signed [TermW-1:0] lead, lag;
+    lead = earlier_neg ? -TermW'(latest) : TermW'(latest);
+    lag  = latest_neg ? -TermW'(earlier) : TermW'(earlier);
+    return lead - lag;
+  endfunction
 
   always_comb begin
     for (int j = 0; j < SamplesPerClk; j++) begin
-      sample_t y_now, y_before;
-      logic signed [TermW-1:0] lead, lag;
+      sample_t y_now, y_before, y1_now, y1_before;
+      logic live;
       y_now = y_i[j];
+      y1_now = y1_i[j];
       y_before = (j == 0) ? y_prev_q : y_i[j-1];
+      y1_before = (j == 0) ? y1_prev_q : y1_i[j-1];
       have_prev[j] = (j == 0) ? !run_start_i : 1'b1;
-      lead = y_before[SampleW-1] ? -TermW'(y_now) : TermW'(y_now);
-      lag = y_now[SampleW-1] ? -TermW'(y_before) : TermW'(y_before);
-      term_d[j] = (valid_i[j] && have_prev[j]) ? lead - lag : '0;
+      live = valid_i[j] && have_prev[j];
+      weak_d[j] = is_weak(y_now) || is_weak(y_before);
+      term_d[j] = live ? mm_term(y_now, y_before, decide(y_now, y1_now, dual_i),
+                                 decide(y_before, y1_before, dual_i)) : '0;
+      term1_d[j] = (live && dual_i) ? mm_term(y1_now, y1_before, decide(y1_now, y_now, 1'b1),
+                                              decide(y1_before, y_before, 1'b1)) : '0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int j = SamplesPerClk - 1; j >= 0; j--) begin
       if (valid_i[j] && (j == SamplesPerClk - 1 || !valid_i[j+1])) begin
-        y_prev_q <= y_i[j];
+        y_prev_q  <= y_i[j];
+        y1_prev_q <= y1_i[j];
       end
     end
   end
 
   // Clock error, gains and shifted terms
-  logic signed [TermW-1:0] term_q[SamplesPerClk];
-  logic live_q, first_q, frozen_q;
+  logic signed [TermW-1:0] term_q [SamplesPerClk];
+  logic signed [TermW-1:0] term1_q[SamplesPerClk];
+  logic live_q, dual_q, conv_q, first_q, frozen_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       live_q   <= 1'b0;
+      dual_q   <= 1'b0;
+      conv_q   <= 1'b0;
       first_q  <= 1'b0;
       frozen_q <= 1'b0;
     end else if (flush_i) begin
       live_q   <= 1'b0;
+      dual_q   <= 1'b0;
+      conv_q   <= 1'b0;
       first_q  <= 1'b0;
       frozen_q <= 1'b0;
     end else begin
       live_q   <= run_i;
+      dual_q   <= dual_i;
+      conv_q   <= conv_i;
       first_q  <= run_start_i;
       frozen_q <= |(valid_i & erase_i);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    term_q <= term_d;
+    term_q  <= term_d;
+    weak_q  <= weak_d;
+    term1_q <= term1_d;
   end
 
   logic signed [ErrW-1:0] err_sum, err_use;
-  logic [15:0] run_clk_q, run_idx;
-  logic acquiring, phase_only;
-  logic [3:0] kp_shift, ki_shift;
+  logic [RunW-1:0] run_clk_q, run_idx;
+  logic acquiring, phase_only, gear1, gear2;
+  logic [3:0] kp_shift, ki_shift, trk_kp, trk_ki;
   logic signed [SumW-1:0] prop_term;
   logic signed [IntegW+1:0] integ_shifted, integ_step;
 
-  assign err_sum = ErrW'(term_q[0]) + ErrW'(term_q[1]) + ErrW'(term_q[2]) + ErrW'(term_q[3]);
+  logic signed [ErrW:0] term_total;
+  logic gate_weak;
+
+  // In conventional mode the terms of samples near zero carry most of the detector noise,
+  // because their slicer decisions are often wrong. Once acquisition is over we drop every
+  // term with a sample below half the slicer level. The preamble is acquired without this
+  // gate, because near the wrong phase it would drop the terms that pull the loop in.
+  assign gate_weak = conv_q && !acquiring;
+
+  // Both readers' terms are halved together, so the error keeps the scale of one reader
+  always_comb begin
+    term_total = '0;
+    for (int j = 0; j < SamplesPerClk; j++) begin
+      if (!(gate_weak && weak_q[j])) begin
+        term_total += (ErrW + 1)'(term_q[j]);
+      end
+      term_total += (ErrW + 1)'(term1_q[j]);
+    end
+  end
+
+  assign err_sum = dual_q ? ErrW'(term_total >>> 1) : ErrW'(term_total);
   assign err_use = (live_q && !frozen_q) ? err_sum : '0;
   assign run_idx = first_q ? '0 : run_clk_q;
-  assign acquiring = run_idx < cfg_i.acq_len;
-  assign phase_only = run_idx < (cfg_i.acq_len >> 1);
-  assign kp_shift = acquiring ? cfg_i.acq_kp_shift : cfg_i.trk_kp_shift;
-  assign ki_shift = acquiring ? cfg_i.acq_ki_shift : cfg_i.trk_ki_shift;
-  assign prop_term = (SumW'(err_use) <<< 8) >>> kp_shift;
-  assign integ_shifted = ((IntegW + 2)'(err_use) <<< 16) >>> ki_shift;
+  assign acquiring = run_idx < RunW'(cfg_i.acq_len);
+  assign phase_only = run_idx < RunW'(cfg_i.acq_len >> 1);
+
+  // Tracking gears, narrower at 8 and 32 times the acquisition length
+  assign gear1 = run_idx >= (RunW'(cfg_i.acq_len) << Gear1Shift);
+  assign gear2 = run_idx >= (RunW'(cfg_i.acq_len) << Gear2Shift);
+
+  always_comb begin
+    logic [4:0] kp_sum, ki_sum;
+    kp_sum = 5'(cfg_i.trk_kp_shift) + 5'(gear1) + 5'(gear2);
+    ki_sum = 5'(cfg_i.trk_ki_shift) + (5'(gear1) << 1) + (5'(gear2) << 1);
+    trk_kp = kp_sum[4] ? 4'd15 : kp_sum[3:0];
+    trk_ki = ki_sum[4] ? 4'd15 : ki_sum[3:0];
+  end
+
+  assign kp_shift = acquiring ? cfg_i.acq_kp_shift : trk_kp;
+  assign ki_shift = acquiring ? cfg_i.acq_ki_shift : trk_ki;
+  assign prop_term = (SumW'(err_use) <<< PropScale) >>> kp_shift;
+  assign integ_shifted = ((IntegW + 2)'(err_use) <<< IntegScale) >>> ki_shift;
   assign integ_step = phase_only ? '0 : integ_shifted;
 
   logic signed [  ErrW-1:0] err_q;

@@ -25,6 +25,7 @@ TESTS = [
     ("resets", 13),
     ("retire_abort", 14),
     ("no_hold", 15),
+    ("abort_restart", 16),
 ]
 
 

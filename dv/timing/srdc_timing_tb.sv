@@ -26,6 +26,7 @@ module srdc_timing_tb;
     int reset_at;
     bit abort_late;
     bit retire_wait;
+    int restart_gap;
     fe_cfg_t cfg;
   } sector_t;
 
@@ -134,10 +135,10 @@ module srdc_timing_tb;
     cfg.ta_shift = 4'd4;
     cfg.guard = 8'd8;
     cfg.nco_step = (mode == ModeSrtr) ? 24'h42_C859 : 24'h4C_CCCD;
-    cfg.acq_kp_shift = 4'd1;
+    cfg.acq_kp_shift = 4'd7;
     cfg.acq_ki_shift = 4'd7;
-    cfg.trk_kp_shift = 4'd3;
-    cfg.trk_ki_shift = 4'd10;
+    cfg.trk_kp_shift = 4'd6;
+    cfg.trk_ki_shift = 4'd7;
     cfg.acq_len = 16'd64;
     cfg.preamble_len = 16'd300;
     cfg.sync_pattern = 16'hA3C5;
@@ -148,12 +149,6 @@ module srdc_timing_tb;
     cfg.r1_phase = 8'd0;
     cfg.slip_thresh = 8'd100;
     cfg.slip_len = 8'd8;
-    if (mode == ModeSrtr) begin
-      cfg.acq_kp_shift = 4'd0;
-      cfg.acq_ki_shift = 4'd6;
-      cfg.trk_kp_shift = 4'd2;
-      cfg.trk_ki_shift = 4'd9;
-    end
     return cfg;
   endfunction
 
@@ -174,6 +169,7 @@ module srdc_timing_tb;
     s.reset_at = -1;
     s.abort_late = 1'b0;
     s.retire_wait = 1'b0;
+    s.restart_gap = AbortGap;
     s.cfg = default_cfg(mode);
     return s;
   endfunction
@@ -554,7 +550,7 @@ module srdc_timing_tb;
           @(negedge clk_i);
           sec_abort_i = 1'b0;
           sec_ctx_valid_i = 1'b0;
-          repeat (AbortGap) @(negedge clk_i);
+          repeat (sectors[s].restart_gap) @(negedge clk_i);
           break;
         end
         @(negedge clk_i);
@@ -689,13 +685,32 @@ module srdc_timing_tb;
         num_sectors++;
         sectors[num_sectors++] = new_sector(ModeDual, 150, 210);
       end
+      "abort_restart": begin
+        // The next sector starts in the clock after the abort, and a retire is offered while
+        // the aborted sector's closing beat is still on its way
+        sectors[num_sectors] = new_sector(ModeDual, 200, 232);
+        sectors[num_sectors].abort_at = 162;
+        sectors[num_sectors].abort_late = 1'b1;
+        sectors[num_sectors].restart_gap = 0;
+        num_sectors++;
+        sectors[num_sectors] = new_sector(ModeDual, 200, 233);
+        sectors[num_sectors].ctx_delay = 6;
+        sectors[num_sectors].retire_wait = 1'b1;
+        sectors[num_sectors].abort_at = 60;
+        sectors[num_sectors].restart_gap = 2;
+        num_sectors++;
+        sectors[num_sectors] = new_sector(ModeSrtr, 150, 234);
+        sectors[num_sectors].back_to_back = 1'b0;
+        sectors[num_sectors].gap = 100;
+        num_sectors++;
+      end
       "no_hold": begin
         // With acq_len 1 the integrator never holds, and one gain set runs throughout
         for (int i = 0; i < 2; i++) begin
           sectors[num_sectors] = new_sector(i ? ModeConv : ModeDual, 300, 224 + i);
           sectors[num_sectors].cfg.acq_len = 16'd1;
-          sectors[num_sectors].cfg.trk_kp_shift = 4'd2;
-          sectors[num_sectors].cfg.trk_ki_shift = 4'd9;
+          sectors[num_sectors].cfg.trk_kp_shift = 4'd6;
+          sectors[num_sectors].cfg.trk_ki_shift = 4'd7;
           num_sectors++;
         end
       end
@@ -839,7 +854,8 @@ module srdc_timing_tb;
         errors++;
       end
     end
-    if ((test_name == "slots" || test_name == "retire_abort") && retire_beats != 1) begin
+    if ((test_name == "slots" || test_name == "retire_abort" || test_name == "abort_restart") &&
+        retire_beats != 1) begin
       $display("ERROR: %0d retire beats", retire_beats);
       errors++;
     end
