@@ -3,6 +3,8 @@ module srdc_det_tb;
   import srdc_pkg::*;
 
   localparam int unsigned Watchdog = 100000;
+  localparam longint unsigned CycleBase = 20000;
+  localparam longint unsigned CyclesPerLine = 8;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -55,6 +57,7 @@ module srdc_det_tb;
 
   int fd_out, fd_done;
   int unsigned cycle = 0;
+  longint unsigned cycle_limit = 0;
   int unsigned last_progress = 0;
   int unsigned packets = 0;
   int unsigned packets_base = 0;
@@ -64,6 +67,7 @@ module srdc_det_tb;
   longint unsigned beats_in = 0;
   bit stimulus_done = 1'b0;
   int unsigned sectors_in = 0;
+  int unsigned sectors_sent = 0;
   int unsigned slots_opened = 0;
   int unsigned slots_done = 0;
 
@@ -84,7 +88,11 @@ module srdc_det_tb;
       if (tvalid && tready) begin
         $fwrite(fd_out, "%016x %02x %0d %06x\n", tdata, tkeep, tlast, tuser);
         last_progress <= cycle;
-        if (tlast) packets <= packets + 1;
+        if (tlast) begin
+          packets <= packets + 1;
+          if (packets >= sectors_sent)
+            $fatal(1, "TLAST beat %0d with only %0d sectors sent", packets + 1, sectors_sent);
+        end
       end
       if (sector_done) begin
         if (sector_done_info.has_slot) slots_done <= slots_done + 1;
@@ -227,6 +235,17 @@ module srdc_det_tb;
     fd_done = $fopen({run_dir, "/done.txt"}, "w");
     if (fd == 0 || fd_out == 0 || fd_done == 0) $fatal(1, "cannot open files in %s", run_dir);
 
+    // Cycle budget from the length of the stimulus
+    begin
+      string line;
+      longint unsigned lines;
+      lines = 0;
+      while ($fgets(line, fd) != 0) lines++;
+      $rewind(fd);
+      cycle_limit = CycleBase + flush_delay + lines * CyclesPerLine * 100 /
+          (gap_pct >= 100 ? 1 : 100 - gap_pct) * 100 / (ready_pct == 0 ? 1 : ready_pct);
+    end
+
     eq_valid = 1'b0;
     flush = 1'b0;
     flush_req = 1'b0;
@@ -241,7 +260,10 @@ module srdc_det_tb;
     ) == 1) begin
       if (kind == "H") begin
         read_header(fd);
-        if (eq_hdr.first || eq_hdr.empty) sectors_in++;
+        if (eq_hdr.first || eq_hdr.empty) begin
+          sectors_in++;
+          sectors_sent++;
+        end
         // A sector holds its context slot until its closing beat leaves
         if (eq_hdr.first && eq_hdr.has_slot) begin
           while (slots_opened - slots_done >= NumSlots) @(negedge clk);
@@ -290,13 +312,14 @@ module srdc_det_tb;
         $fclose(fd_out);
         $fclose(fd_done);
         $display(
-            "srdc_det_tb: %0d beats in, %0d packets, %0d overruns, %0d columns dropped, %0d clocks",
-            beats_in, packets, overruns, dropped, cycle);
+            "srdc_det_tb: %0d beats in, %0d packets, %0d overruns, %0d columns dropped, %0d of %0d clocks",
+            beats_in, packets, overruns, dropped, cycle, cycle_limit);
         $finish;
       end
       if (cycle - last_progress > Watchdog) begin
         $fatal(1, "no output for %0d clocks, %0d of %0d packets", Watchdog, packets, sectors_in);
       end
+      if (cycle > cycle_limit) $fatal(1, "run still going after %0d clocks", cycle_limit);
     end
   end
 

@@ -6,6 +6,7 @@ module srdc_reasm_tb;
   localparam int unsigned WordsPerBlock = BlockLen / ColsPerBeat;
   localparam int unsigned RecDepth = 16;
   localparam int unsigned Watchdog = 200000;
+  localparam longint unsigned CycleBase = 50000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -158,6 +159,7 @@ module srdc_reasm_tb;
   int unsigned tlast_seen = 0;
   int unsigned last_progress = 0;
   int unsigned cycle = 0;
+  longint unsigned cycle_limit;
   longint unsigned overflow_total = 0;
   bit stimulus_done;
   int fd_out, fd_done, fd_sec;
@@ -343,6 +345,8 @@ module srdc_reasm_tb;
         packet_open   <= !tlast;
         if (tlast) begin
           tlast_seen <= tlast_seen + 1;
+          if (tlast_seen >= sectors.size())
+            $fatal(1, "TLAST beat %0d with only %0d sectors sent", tlast_seen + 1, sectors.size());
         end
       end
       if (sector_done) begin
@@ -454,6 +458,17 @@ module srdc_reasm_tb;
     void'($value$plusargs("out=%s", out_dir));
     void'($urandom(seed));
 
+    // Cycle budget for the whole run
+    begin
+      longint unsigned per_sector;
+      longint unsigned stall_factor;
+      per_sector = longint'(max_len / BlockLen + 1) * block_max +
+          longint'(max_len / ColsPerBeat + 1) * 100 / (ready_pct == 0 ? 1 : ready_pct) +
+          longint'(max_len / SegBody + 1) * rec_gap_max + 1000;
+      stall_factor = 1 + longint'(stall_pct) * stall_max / 2000;
+      cycle_limit = stall_factor * (CycleBase + longint'(num_sectors) * per_sector);
+    end
+
     fd_out  = $fopen({out_dir, "/out.txt"}, "w");
     fd_done = $fopen({out_dir, "/done.txt"}, "w");
     fd_sec  = $fopen({out_dir, "/sectors.txt"}, "w");
@@ -514,8 +529,9 @@ module srdc_reasm_tb;
           $fclose(fd_out);
           $fclose(fd_done);
           $fclose(fd_sec);
-          $display("srdc_reasm_tb: %0d sectors, %0d TLAST beats, %0d columns dropped",
-                   sectors.size(), tlast_seen, overflow_total);
+          $display(
+              "srdc_reasm_tb: %0d sectors, %0d TLAST beats, %0d columns dropped, %0d of %0d clocks",
+              sectors.size(), tlast_seen, overflow_total, cycle, cycle_limit);
           $finish;
         end
       end
@@ -525,6 +541,7 @@ module srdc_reasm_tb;
                  jobs[3].size());
         $fatal(1, "no output for %0d clocks", Watchdog);
       end
+      if (cycle > cycle_limit) $fatal(1, "run still going after %0d clocks", cycle_limit);
     end
   end
 

@@ -644,6 +644,56 @@ task automatic test_dp_reset_idle();
       "dp reset idle");
 endtask
 
+// Datapath reset with all eight slots live and the gate high until after the flush
+task automatic test_dp_reset_slots();
+  int tags[$];
+  int lengths[$];
+  exp_rec_t want[$];
+  int aborts;
+  int starts;
+
+  out_hold = 1;
+  out_open_head = 0;
+  for (int t = 260; t < 268; t++) push_desc(t, (t == 267) ? 400 : 20, t == 267);
+  tick(3);
+  read_gate = 1;
+  while (start_log.size() < 8) tick();
+  tick(20);
+  foreach (start_slot[i]) expect_eq("slot before the reset", start_slot[i], i);
+
+  aborts = abort_count;
+  ack_delay = 5;
+  wr(AddrCtrl, 32'h1);
+  wait_cycles_until(100, flush, "flush pulse");
+  out_hold = 0;
+
+  // The flush ends sector 267, so the later fall of the gate must not abort it
+  starts   = start_log.size();
+  tick(50);
+  expect_eq("no start while the gate stays high", start_log.size(), starts);
+  read_gate = 0;
+  tick(5);
+  expect_eq("abort pulses after the flush", abort_count, aborts);
+  wait_idle();
+  for (int t = 260; t < 268; t++) want.push_back(rec(t, Flushed));
+  check_records(want, "dp reset slots");
+
+  // The reset freed every slot, so ten more sectors all find one
+  start_slot.delete();
+  for (int t = 270; t < 280; t++) begin
+    tags.push_back(t);
+    lengths.push_back(20);
+  end
+  run_read(tags, lengths);
+  wait_idle();
+  expect_eq("starts after the reset", start_slot.size(), 10);
+  foreach (start_slot[i])
+    if (start_slot[i] < 0) fail($sformatf("sector %0d after the reset got NO_SLOT", 270 + i));
+  want.delete();
+  for (int t = 270; t < 280; t++) want.push_back(rec(t));
+  check_records(want, "after dp reset slots");
+endtask
+
 // Hardware reset in mid-traffic, with a descriptor and an APB access right after
 task automatic test_hw_reset();
   int unsigned release_cyc;
@@ -898,6 +948,7 @@ task automatic run_one(input string name, input string only);
     "stat_full": test_stat_full();
     "dp_reset": test_dp_reset();
     "dp_reset_idle": test_dp_reset_idle();
+    "dp_reset_slots": test_dp_reset_slots();
     "hw_reset": test_hw_reset();
     "counters": test_counters();
     "random": test_random();
@@ -920,6 +971,7 @@ task automatic run_all(input string only);
       "stat_full",
       "dp_reset",
       "dp_reset_idle",
+      "dp_reset_slots",
       "hw_reset",
       "counters",
       "random"

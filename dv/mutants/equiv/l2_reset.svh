@@ -1,0 +1,42 @@
+// Lag-two reset check for srdc_engine, included just before its endmodule
+
+// Start in reset
+logic formal_init_q = 1'b1;
+
+always @(posedge clk_i) formal_init_q <= 1'b0;
+
+always @* if (formal_init_q) assume (!rst_ni);
+
+// ACS writes since reset, saturating at two
+logic [1:0] l2_writes_q;
+logic l2_write;
+logic l2_read;
+
+assign l2_write = ctl_q[StageAcs].step && !ctl_q[StageAcs].pad;
+assign l2_read = ctl_q[StageCand].step && !ctl_q[StageCand].pad && !ctl_q[StageCand].step0 &&
+    !ctl_q[StageCand].step1;
+
+always_ff @(posedge clk_i or negedge rst_ni) begin
+  if (!rst_ni) l2_writes_q <= '0;
+  else if (l2_write && l2_writes_q != 2'd2) l2_writes_q <= l2_writes_q + 1'b1;
+end
+
+// A real step selects l2_cur_q or l2_prev_q only once it has been written.
+// The control tasks drop the write condition to show that each assertion is reachable.
+`ifdef L2_CUR_CONTROL
+localparam logic [1:0] CurWrites = 2'd3;
+`else
+localparam logic [1:0] CurWrites = 2'd1;
+`endif
+`ifdef L2_PREV_CONTROL
+localparam logic [1:0] PrevWrites = 2'd3;
+`else
+localparam logic [1:0] PrevWrites = 2'd2;
+`endif
+
+always @(posedge clk_i) begin
+  if (rst_ni && !formal_init_q) begin
+    cur_written : assert (!(l2_read && l2_write) || l2_writes_q >= CurWrites);
+    prev_written : assert (!(l2_read && !l2_write) || l2_writes_q >= PrevWrites);
+  end
+end
