@@ -24,30 +24,20 @@ TB_FILES = [
     "dv/tb/srdc_tb_top.sv",
 ]
 
-# Tests that may fail without failing the run, each with its reason
-DRIFT = ("timing loop phase drifts up to 0.5 sample over a few thousand columns in back-to-back "
-         "sectors, so the bit error rate passes the limit (output matches the model)")
+# Tests that may fail without failing the run, each with its reason, by name or by name and seed
 KNOWN_ISSUES = {
-    "back_to_back": DRIFT,
-    "lengths": DRIFT,
-    "gate_fall": DRIFT,
-    "short_sectors": DRIFT,
-    "sync_miss": DRIFT,
-    "no_desc": DRIFT,
-    "late_desc": DRIFT,
-    "swap_every": DRIFT,
-    "hw_reset": DRIFT,
-    "smoke_srtr": "SRTR sectors decode with about 40% bit errors (output matches the model)",
-    "registers": "reset values of FE_ACQ, FE_SYNC and FE_SYNC_WIN differ from the register specification",
-    "dp_reset": "the packet open at a datapath reset is lost and the sequencer assertion AckOnlyWhenAsked "
-                "fails; the model does not cover the datapath reset",
-    "throughput": "timing is lost in the first sector at 0.1% frequency offset and later sync marks "
-                  "are missed",
+    "throughput 17": "the timing loop loses lock in the 32,768-column conventional sector of tag "
+                     "268 at 0.1% frequency offset (errors grow from column 400 and reach one half "
+                     "by column 1,000). The output matches the model, so the loop gains are at "
+                     "fault and not the RTL.",
 }
 
 # Status bits that a cut packet may add to what the model expects: TRUNCATED, OVERFLOW, FLUSHED,
 # NO_SLOT and ABANDONED, which depend on backpressure and pipeline timing the model does not see
-CUT_STATUS = (1 << 2) | (1 << 3) | (1 << 5) | (1 << 6) | (1 << 7)
+ST_TRUNCATED = 1 << 2
+ST_FLUSHED = 1 << 5
+CUT_STATUS = ST_TRUNCATED | (1 << 3) | ST_FLUSHED | (1 << 6) | (1 << 7)
+REG_CTRL = 0x0008
 
 SIM_TIMEOUT = 600
 
@@ -158,10 +148,38 @@ def packets(path):
     return result
 
 
-def compare(out, expected, lenient):
+def reset_outcome(folder):
+    """Tags with a FLUSHED record, and the number of datapath resets written."""
+    flushed = set()
+    records = folder / "records.txt"
+    if records.exists():
+        for line in records.read_text().splitlines():
+            tag, status, _ = (int(v) for v in line.split())
+            if status & ST_FLUSHED:
+                flushed.add(tag)
+    resets = 0
+    for line in (folder / "apb.txt").read_text().splitlines():
+        _, addr, data = line.split()
+        resets += int(addr, 16) & 0xFFFC == REG_CTRL and int(data, 16) & 1
+    return flushed, resets
+
+
+def closed_by_reset(got, want):
+    """The packet open at a datapath reset: a prefix of the model's data beats, then one empty
+    TLAST beat with TRUNCATED added."""
+    beats = got["beats"]
+    if len(beats) < 2 or beats[:-1] != want["beats"][: len(beats) - 1]:
+        return False
+    data, keep, last, user = beats[-1].split()
+    return (int(data, 16) == 0 and int(keep, 16) == 0 and last == "1"
+            and int(user, 16) >> 16 == want["status"] | ST_TRUNCATED)
+
+
+def compare(out, expected, lenient, flushed=frozenset(), resets=0):
     got = packets(out)
-    want = packets(expected)
+    want = [p for p in packets(expected) if p["tag"] not in flushed]
     problems = []
+    closed = 0
     if len(got) != len(want):
         problems.append(f"{len(got)} packets, model gives {len(want)}")
     for index, (g, w) in enumerate(zip(got, want)):
@@ -169,6 +187,9 @@ def compare(out, expected, lenient):
             problems.append(f"packet {index}: tag {g['tag']}, model {w['tag']}")
             break
         if g["beats"] == w["beats"]:
+            continue
+        if closed < resets and closed_by_reset(g, w):
+            closed += 1
             continue
         extra = g["status"] ^ w["status"]
         prefix = w["bytes"][:len(g["bytes"])] == g["bytes"]
@@ -235,7 +256,9 @@ def run_checks(test, binary, banks_info, args):
         lines = (folder / "model.log").read_text().strip().splitlines()
         return False, "; ".join(problems + ["model failed: " + (lines[-1] if lines else "no output")])
     if (folder / "out.txt").read_bytes() != (folder / "expected.txt").read_bytes():
-        differences = compare(folder / "out.txt", folder / "expected.txt", "lenient" in test["options"])
+        flushed, resets = reset_outcome(folder)
+        differences = compare(folder / "out.txt", folder / "expected.txt", "lenient" in test["options"],
+                              flushed, resets)
         if differences:
             problems.append("model: " + "; ".join(differences[:3]))
     if problems:
@@ -250,7 +273,11 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=2)
     parser.add_argument("--filelist", default="rtl/srdc.f")
     parser.add_argument("--no-model", action="store_true", help="stop after the simulation")
+    parser.add_argument("--build-dir", help="build and run folder (default build/tb)")
     args = parser.parse_args()
+    if args.build_dir:
+        global BUILD
+        BUILD = pathlib.Path(args.build_dir).resolve()
 
     tests = read_test_list(CASES / "tests.txt", args.long)
     if args.tests:
@@ -276,13 +303,14 @@ def main():
             except Exception as error:  # a crash in the runner counts against the test
                 ok, message = False, f"runner error: {error}"
             label = f"{test['name']} seed {test['seed']}"
+            reason = KNOWN_ISSUES.get(f"{test['name']} {test['seed']}", KNOWN_ISSUES.get(test["name"]))
             if ok:
                 passed += 1
-                note = " (listed as a known issue, remove it)" if test["name"] in KNOWN_ISSUES else ""
+                note = " (listed as a known issue, remove it)" if reason else ""
                 print(f"PASS {label}: {message}{note}")
-            elif test["name"] in KNOWN_ISSUES:
+            elif reason:
                 known += 1
-                print(f"KNOWN ISSUE {label}: {message} [{KNOWN_ISSUES[test['name']]}]")
+                print(f"KNOWN ISSUE {label}: {message} [{reason}]")
             else:
                 failed += 1
                 print(f"FAIL {label}: {message}")

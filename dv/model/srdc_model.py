@@ -394,6 +394,7 @@ LOOP_DELAY = 12
 PHASE_ONE = 1 << 22
 PHASE_WRAP = 1 << 24
 INTEG_MAX = (1 << 29) - 1
+ABORT_GAP = 16
 DIST_MAX = 511
 
 ST_SYNC_MISS = 1 << 0
@@ -791,6 +792,9 @@ REG_FE = {
 BANK_BASE = 0x1000
 BANK_END = 0x1800
 DET_RESET = {"llr_shift": 4}
+# The flush waits for the output port, which the model does not see, so it refuses a read that
+# starts this soon after a datapath reset
+FLUSH_GUARD = 2000
 
 
 class Registers:
@@ -807,14 +811,15 @@ class Registers:
         self.copies = [dict(), dict()]
         self.active = 0
         self.swap_pending = False
+        self.flush_at = None
 
     def advance(self, clock):
         while self.next < len(self.writes) and self.writes[self.next][0] <= clock:
-            _, addr, data = self.writes[self.next]
+            written, addr, data = self.writes[self.next]
             self.next += 1
-            self.write(addr & 0xFFFC, data)
+            self.write(addr & 0xFFFC, data, written)
 
-    def write(self, addr, data):
+    def write(self, addr, data, clock=0):
         if addr in REG_FE:
             for name, low, width in REG_FE[addr]:
                 value = (data >> low) & ((1 << abs(width)) - 1)
@@ -824,7 +829,10 @@ class Registers:
             self.copies[1 - self.active].setdefault(entry, [0] * BANK_WORDS)[word] = data
         elif addr == REG_CTRL:
             if data & 1:
-                raise NotImplementedError("datapath reset (CTRL.DP_RESET) is not modelled")
+                # The log holds the access phase, and flush_req rises in the clock after it
+                if self.flush_at is not None and clock + 1 < self.flush_at + FLUSH_GUARD:
+                    raise NotImplementedError(f"datapath reset at clock {clock} during another one")
+                self.flush_at = clock + 1
             if data & 2:
                 self.swap_pending = True
 
@@ -895,6 +903,7 @@ def sequence(afe, gate, descs, writes):
     current = None
     after_last = False
     gate_prev = True
+    last_abort = None
 
     def retire(desc, status):
         packets.append({"desc": desc, "status": status, "retired": True})
@@ -902,6 +911,8 @@ def sequence(afe, gate, descs, writes):
     def pair(sector, desc, valid):
         sector["desc"] = desc
         sector["cfg"] = dict(regs.cfg)
+        if last_abort is not None:
+            valid = max(valid, last_abort + ABORT_GAP)
         sector["qv"] = valid - sector["start"]
         if desc["lms_en"]:
             raise NotImplementedError(f"sector {desc['tag']}: LMS adaptation is not modelled")
@@ -916,6 +927,18 @@ def sequence(afe, gate, descs, writes):
         level = bool(gate[t])
         fell = gate_prev and not level
         rose = level and not gate_prev
+
+        # Datapath reset. Every sector paired so far keeps its packet here, and the comparison
+        # drops those the block reports FLUSHED and takes the one open at the port as cut.
+        flushing = regs.flush_at is not None and regs.flush_at <= t < regs.flush_at + FLUSH_GUARD
+        if t == regs.flush_at and current is not None:
+            if current["desc"] is None:
+                claims.append("late")
+            elif not current["desc"]["last"]:
+                claims.append("abandon")
+            current = None
+        if flushing and rose:
+            raise NotImplementedError(f"read gate rise at clock {t}, {t - regs.flush_at} clocks into a datapath reset")
         while arrival < len(arrivals) and arrivals[arrival]["clock"] < t:
             queue.append(arrivals[arrival])
             arrival += 1
@@ -925,6 +948,7 @@ def sequence(afe, gate, descs, writes):
         if current is not None:
             ends = current.get("end") == t
             if fell and not ends:
+                last_abort = t + 1
                 if current["desc"] is None:
                     claims.append("late")
                 else:

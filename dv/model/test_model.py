@@ -13,7 +13,7 @@ import design_tables  # noqa: E402
 import srdc_float as flt  # noqa: E402
 import srdc_model as model  # noqa: E402
 
-SYNC = 0xA3D6
+SYNC = model.FE_RESET["sync_pattern"]
 
 TARGETS = [
     {"h0": 40, "h1": 22, "h2": 6, "g1": 12, "g2": 4, "p1": 6, "p2": -3},
@@ -805,6 +805,22 @@ def test_late_descriptor_pairs_or_is_retired():
     assert packets[0]["retired"] and packets[0]["status"] == model.ST_DESC_LATE
 
 
+def test_run_starts_sixteen_clocks_after_an_abort():
+    # The gate falls in clock 150 (abort in 151) and rises in clock 153, so the next sector
+    # starts in clock 154 and runs from sector clock 13
+    afe = np.zeros((2, 1200, 4), dtype=np.int64)
+    gate = gate_window(1200, 100, 1100)
+    gate[150:153] = False
+    packets = model.sequence(afe, gate, [descriptor(3, 1), descriptor(4, 2)], [])
+    assert [p["start"] for p in packets] == [101, 154]
+    assert packets[0]["fe"]["status"] == model.ST_TRUNCATED
+    assert packets[1]["qv"] == 13
+
+    # A context that becomes valid after the gap is not delayed
+    packets = model.sequence(afe, gate, [descriptor(3, 1), descriptor(180, 2)], [])
+    assert packets[1]["qv"] == 182 - 154
+
+
 def register_writes(entry_words, bank, cfg, clock=0):
     writes = []
     for word, value in enumerate(entry_words):
@@ -861,5 +877,37 @@ def test_run_fails_on_what_it_cannot_model(tmp_path):
     desc = dict(descriptor(3, 1), lms_en=1)
     write_stimulus(tmp_path, afe, gate, [desc], [])
     assert model.main(["run", str(tmp_path)]) != 0
-    write_stimulus(tmp_path, afe, gate, [descriptor(3, 1)], [(10, 0x0008, 1)])
+
+    # A read that starts while a datapath reset may still be flushing
+    gate = gate_window(400, 50, 400)
+    gate[60:100] = False
+    write_stimulus(tmp_path, afe, gate, [descriptor(3, 1)], [(40, 0x0008, 1)])
     assert model.main(["run", str(tmp_path)]) != 0
+
+
+def test_datapath_reset_abandons_the_rest_of_the_read():
+    afe = np.zeros((2, 900, 4), dtype=np.int64)
+    gate = gate_window(900, 100, 850)
+    descs = [descriptor(3, 256, last=0), descriptor(4, 257, last=0), descriptor(5, 258, last=1)]
+
+    # flush_req rises in clock 301, inside sector 257 (clocks 232 to 363)
+    packets = model.sequence(afe, gate, descs, [(300, 0x0008, 1)])
+    assert [p["desc"]["tag"] for p in packets] == [256, 257, 258]
+    assert packets[1]["start"] == 232 and not packets[1]["retired"]
+    assert packets[2]["retired"] and packets[2]["status"] == model.ST_ABANDONED
+
+    # The gate stays high after the reset, so nothing starts until it falls and rises
+    gate = gate_window(4000, 100, 3000)
+    gate[3100:3900] = True
+    descs += [descriptor(6, 300, last=1)]
+    packets = model.sequence(np.zeros((2, 4000, 4), dtype=np.int64), gate, descs, [(300, 0x0008, 1)])
+    assert [p["desc"]["tag"] for p in packets] == [256, 257, 258, 300]
+    assert packets[3]["start"] == 3101 and not packets[3]["retired"]
+
+
+def test_datapath_reset_while_a_sector_waits_for_its_descriptor():
+    afe = np.zeros((2, 3000, 4), dtype=np.int64)
+    gate = gate_window(3000, 100, 2900)
+    descs = [descriptor(400, 30, last=0), descriptor(401, 31, last=1)]
+    packets = model.sequence(afe, gate, descs, [(200, 0x0008, 1)])
+    assert [(p["desc"]["tag"], p["status"]) for p in packets] == [(30, model.ST_DESC_LATE), (31, model.ST_ABANDONED)]

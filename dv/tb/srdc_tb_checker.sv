@@ -36,6 +36,17 @@ module srdc_tb_checker
   int erased_columns[int];
   int erased;
 
+  // Datapath reset bookkeeping. A sector paired before the reset may give no packet, and then it
+  // must give a FLUSHED record instead. Records are read over APB some time after the packets that
+  // follow, so a packet may skip sectors that are confirmed only later.
+  int skip_limit;
+  bit skipped[int];
+  bit flushed[int];
+  int packet_status[int];
+  int packet_columns[int];
+  int records;
+  int last_record_index = -1;
+
   function automatic void restart();
     packets = 0;
     beat_in_packet = 0;
@@ -50,6 +61,64 @@ module srdc_tb_checker
     errors++;
   endfunction
 
+  function automatic int descriptor_index(int tag);
+    foreach (accepted.items[i]) if (accepted.items[i].tag == tag) return i;
+    return -1;
+  endfunction
+
+  function automatic void skip_flushed();
+    while (beat_in_packet == 0 && packets < accepted.items.size() &&
+           flushed.exists(accepted.items[packets].tag)) packets++;
+  endfunction
+
+  // A packet whose tag is further down the descriptor order passes over sectors of the reset
+  function automatic bit skip_to(int tag);
+    int index = descriptor_index(tag);
+    if (index <= packets || index > skip_limit) return 0;
+    for (int i = packets; i < index; i++) skipped[accepted.items[i].tag] = 1;
+    packets = index;
+    return 1;
+  endfunction
+
+  // Status on the closing beat of a tag's packet, zero without a packet
+  function automatic int closing_status(int tag);
+    return packet_status.exists(tag) ? packet_status[tag] : 0;
+  endfunction
+
+  // One status record as read from the status FIFO
+  function automatic void note_record(int tag, int status, int record_columns);
+    int index = descriptor_index(tag);
+    records++;
+    if (index < 0) begin
+      fail($sformatf("record of tag %0d, which no descriptor carried", tag));
+      return;
+    end
+    if (index <= last_record_index)
+      fail($sformatf("record of tag %0d out of descriptor order", tag));
+    last_record_index = index;
+    if ((status & SectorFlushed) != 0) begin
+      if (packet_status.exists(tag) || (index == packets && beat_in_packet > 0))
+        fail($sformatf("tag %0d has a packet and a FLUSHED record", tag));
+      if (flushed.exists(tag)) fail($sformatf("tag %0d has two FLUSHED records", tag));
+      if (index >= skip_limit) fail($sformatf("tag %0d paired after the reset is FLUSHED", tag));
+      if (record_columns != 0)
+        fail($sformatf("FLUSHED record of tag %0d counts %0d columns", tag, record_columns));
+      flushed[tag] = 1;
+      skip_flushed();
+    end else if (!packet_status.exists(tag)) begin
+      fail($sformatf("record of tag %0d, status 0x%02x, before its packet", tag, status));
+    end else if (packet_status[tag] != status || packet_columns[tag] != record_columns) begin
+      fail($sformatf(
+           "record of tag %0d: status 0x%02x and %0d columns, packet 0x%02x and %0d",
+           tag,
+           status,
+           record_columns,
+           packet_status[tag],
+           packet_columns[tag]
+           ));
+    end
+  endfunction
+
   function automatic void check_beat();
     sector_plan sector;
     int tag = int'(tuser_i[15:0]);
@@ -58,15 +127,20 @@ module srdc_tb_checker
     bit gap = 0;
     bit conv;
 
+    skip_flushed();
     if (packets >= accepted.items.size()) begin
       fail($sformatf("beat of tag %0d with no descriptor outstanding", tag));
       return;
     end
+    if (beat_in_packet == 0 && tag != accepted.items[packets].tag && !skip_to(tag))
+      fail($sformatf(
+           "packet %0d has tag %0d, descriptor order gives %0d",
+           packets,
+           tag,
+           accepted.items[packets].tag
+           ));
     sector = accepted.items[packets];
     conv   = sector.mode == ModeConv;
-    if (beat_in_packet == 0 && tag != sector.tag)
-      fail($sformatf("packet %0d has tag %0d, descriptor order gives %0d", packets, tag, sector.tag
-           ));
     if (!tlast_i && status != 0)
       fail($sformatf("tag %0d: status 0x%02x before TLAST", tag, status));
 
@@ -130,6 +204,8 @@ module srdc_tb_checker
           "packet %0d tag %0d mode %0d: %0d of %0d columns, status 0x%02x, %0d erased, %0d bit errors",
           packets, tag, sector.mode, columns, sector.length, status, erased, bit_errors);
       erased_columns[tag] = erased;
+      packet_status[tag]  = status;
+      packet_columns[tag] = columns;
       total_bit_errors += bit_errors;
       total_bits_checked += bits_checked;
       packets++;
@@ -152,6 +228,8 @@ module srdc_tb_checker
     $display(
         "checker: %0d packets, %0d errors, worst latency %0d clocks (tag %0d), %0d bit errors in %0d bits",
         packets, errors, worst_latency, worst_latency_tag, total_bit_errors, total_bits_checked);
+    foreach (skipped[tag])
+    if (!flushed.exists(tag)) fail($sformatf("tag %0d has no packet and no FLUSHED record", tag));
     if (check_latency && worst_latency > latency_limit)
       fail($sformatf("worst latency %0d clocks is over the %0d limit", worst_latency, latency_limit
            ));

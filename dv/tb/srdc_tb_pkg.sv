@@ -16,6 +16,12 @@ package srdc_tb_pkg;
   localparam int ModeSrtr = 1;
   localparam int ModeDual = 2;
 
+  // Sector status bits
+  localparam int SectorDescLate = 'h02;
+  localparam int SectorTruncated = 'h04;
+  localparam int SectorFlushed = 'h20;
+  localparam int SectorAbandoned = 'h80;
+
   // Random source of its own, so a seed gives the same media on any simulator
   class random_source;
     longint unsigned state;

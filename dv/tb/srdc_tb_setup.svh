@@ -74,6 +74,34 @@ task automatic load_shadow(string path);
   end
 endtask
 
+// Pops every record of the status FIFO, logs it and hands it to the packet checker
+task automatic read_records();
+  logic [31:0] level_word;
+  logic [31:0] words[StatWords];
+  int level;
+  int tag;
+  int status;
+  apb.read_ok(RegStatus, level_word);
+  level = int'(level_word[StatusLevelLsb+:5]);
+  repeat (level) begin
+    for (int w = 0; w < StatWords; w++) apb.read_ok(RegStat0 + 16'(4 * w), words[w]);
+    if (!words[0][StatValidBit]) begin
+      $error("status FIFO level %0d, but STAT0 holds no record", level);
+      errors++;
+      break;
+    end
+    tag = int'(words[0][15:0]);
+    status = int'(words[0][23:16]);
+    if ((status & SectorFlushed) != 0 && (words[0][30:24] != 0 || words[1] != 0 || words[2] != 0 ||
+        words[3] != 0 || words[4] != 0 || words[5] != 0 || words[6] != 0)) begin
+      $error("FLUSHED record of tag %0d has counters set", tag);
+      errors++;
+    end
+    $fwrite(records_fd, "%0d %0d %0d\n", tag, status, words[1][15:0]);
+    packet_check.note_record(tag, status, int'(words[1][15:0]));
+  end
+endtask
+
 task automatic request_swap();
   apb.write_ok(RegCtrl, CtrlSwap);
 endtask

@@ -287,18 +287,25 @@ task automatic test_hw_reset();
   drain();
 endtask
 
-// Datapath reset in mid-traffic, with a descriptor and an APB read as soon as it ends
+// Datapath reset while the first sector leaves and the second is on the media, with a
+// descriptor and an APB read as soon as it ends
 task automatic test_dp_reset();
   read_plan first_read;
   read_plan second_read;
   logic [31:0] value;
   logic [31:0] status;
   int accepted_before;
+  int open_tag;
+  int media_tag;
+  int queued_tag;
   checker_setup();
   packet_check.check_latency = 0;
   first_read = new_read(ModeDual, '{3000, 3000, 3000});
   second_read = new_read(ModeDual, '{2000, 2000});
   second_read.gap_cols = 3000;
+  open_tag = first_read.sectors[0].tag;
+  media_tag = first_read.sectors[1].tag;
+  queued_tag = first_read.sectors[2].tag;
   play_reads();
   hold_read(second_read);
   fork
@@ -307,7 +314,13 @@ task automatic test_dp_reset();
   wait_play_clock(first_read.sectors[1].start_clock + 700);
   apb.write_ok(RegCtrl, CtrlDpReset);
   accepted_before = ctrl.accepted.items.size();
+  packet_check.skip_limit = accepted_before;
   release_read(second_read);
+  apb.read_ok(RegCtrl, value);
+  if ((value & CtrlDpReset) == 0) begin
+    $error("CTRL reads 0x%08x right after the datapath reset was written", value);
+    errors++;
+  end
 
   // Poll until the flush is over, then read again at once
   status = StatusFlushBusy;
@@ -322,9 +335,92 @@ task automatic test_dp_reset();
     $error("datapath reset still busy at the next read");
     errors++;
   end
+  apb.read_ok(RegCtrl, value);
+  if ((value & CtrlDpReset) != 0) begin
+    $error("CTRL reads 0x%08x after FLUSH_BUSY fell", value);
+    errors++;
+  end
+  apb.read_ok(RegIntStatus, value);
+  if ((value & IntFlushDone) == 0) begin
+    $error("INT_STATUS 0x%08x after the datapath reset, FLUSH_DONE clear", value);
+    errors++;
+  end
+  apb.write_ok(RegIntStatus, IntFlushDone);
   $display("datapath reset: %0d descriptors taken by the end of the flush",
            ctrl.accepted.items.size() - accepted_before);
+  read_records();
   drain();
+  read_records();
+
+  // One record per descriptor, and the outcome the timing of this test sets up
+  if (packet_check.records != ctrl.accepted.items.size()) begin
+    $error("%0d status records for %0d descriptors", packet_check.records,
+           ctrl.accepted.items.size());
+    errors++;
+  end
+  if ((packet_check.closing_status(open_tag) & SectorTruncated) == 0) begin
+    $error("tag %0d was leaving at the reset and its packet was not closed TRUNCATED", open_tag);
+    errors++;
+  end
+  if (!packet_check.flushed.exists(media_tag)) begin
+    $error("tag %0d was on the media at the reset and has no FLUSHED record", media_tag);
+    errors++;
+  end
+  if (packet_check.closing_status(queued_tag) != SectorAbandoned) begin
+    $error("tag %0d was queued at the reset and was not retired ABANDONED", queued_tag);
+    errors++;
+  end
+endtask
+
+// Datapath reset while the first sector of a read still waits for its descriptor
+task automatic test_dp_reset_late();
+  read_plan first_read;
+  read_plan second_read;
+  logic [31:0] status;
+  int late_tag;
+  int rest_tag;
+  checker_setup();
+  first_read = new_read(ModeDual, '{2000, 2000});
+  second_read = new_read(ModeDual, '{2000});
+  second_read.gap_cols = 3000;
+  late_tag = first_read.sectors[0].tag;
+  rest_tag = first_read.sectors[1].tag;
+  play_reads();
+  hold_read(first_read);
+  hold_read(second_read);
+  fork
+    follow_rates();
+  join_none
+  wait_play_clock(first_read.sectors[0].start_clock + 100);
+  apb.write_ok(RegCtrl, CtrlDpReset);
+  packet_check.skip_limit = ctrl.accepted.items.size();
+  status = StatusFlushBusy;
+  while ((status & StatusFlushBusy) != 0 && play_clock < second_read.rise_clock)
+    apb.read_ok(RegStatus, status);
+  if ((status & StatusFlushBusy) != 0) begin
+    $error("datapath reset still busy at the next read");
+    errors++;
+  end
+  release_read(first_read);
+  release_read(second_read);
+  read_records();
+  drain();
+  read_records();
+
+  if (packet_check.records != ctrl.accepted.items.size()) begin
+    $error("%0d status records for %0d descriptors", packet_check.records,
+           ctrl.accepted.items.size());
+    errors++;
+  end
+  if (packet_check.closing_status(late_tag) != SectorDescLate) begin
+    $error("tag %0d waited for its descriptor at the reset and was not retired DESC_LATE",
+           late_tag);
+    errors++;
+  end
+  if (packet_check.closing_status(rest_tag) != SectorAbandoned) begin
+    $error("tag %0d is the rest of the reset read and was not retired ABANDONED", rest_tag);
+    errors++;
+  end
 endtask
 
 // Sixteen 4 KiB sectors mixing modes at their highest rates
@@ -378,6 +474,7 @@ task automatic run_test();
     "registers": test_registers();
     "hw_reset": test_hw_reset();
     "dp_reset": test_dp_reset();
+    "dp_reset_late": test_dp_reset_late();
     "throughput": test_throughput();
     default: $fatal(1, "unknown test %s", test_name);
   endcase

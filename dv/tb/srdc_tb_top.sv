@@ -41,6 +41,7 @@ module srdc_tb_top;
   int seed;
   int errors;
   int afe_fd;
+  int records_fd;
   media_plant plant;
   read_plan reads[$];
   int preamble_len = DefaultPreambleLen;
@@ -163,11 +164,13 @@ module srdc_tb_top;
     if (ctrl.log_fd != 0) $fclose(ctrl.log_fd);
     if (apb.log_fd != 0) $fclose(apb.log_fd);
     if (sink.log_fd != 0) $fclose(sink.log_fd);
+    if (records_fd != 0) $fclose(records_fd);
     afe_fd = $fopen({out_dir, "/afe.bin"}, "wb");
     ctrl.log_fd = $fopen({out_dir, "/desc.txt"}, "w");
     apb.log_fd = $fopen({out_dir, "/apb.txt"}, "w");
     sink.log_fd = $fopen({out_dir, "/out.txt"}, "w");
-    if (afe_fd == 0 || ctrl.log_fd == 0 || apb.log_fd == 0 || sink.log_fd == 0)
+    records_fd = $fopen({out_dir, "/records.txt"}, "w");
+    if (afe_fd == 0 || ctrl.log_fd == 0 || apb.log_fd == 0 || sink.log_fd == 0 || records_fd == 0)
       $fatal(1, "cannot open the dump files in %s", out_dir);
   endtask
 
@@ -176,7 +179,9 @@ module srdc_tb_top;
     $fclose(ctrl.log_fd);
     $fclose(apb.log_fd);
     $fclose(sink.log_fd);
+    $fclose(records_fd);
     afe_fd = 0;
+    records_fd = 0;
     ctrl.log_fd = 0;
     apb.log_fd = 0;
     sink.log_fd = 0;
