@@ -14,17 +14,212 @@ module srdc_ram_1p #(
 );
   `include "srdc_assert.svh"
 
-  logic [Width-1:0] mem_q[Depth];
+`ifdef SRDC_ASAP7_MACROS
+  // ASAP7 fakeram7 sizes. A tile costs its outline grown by the 2 um placement
+  // halo plus a 10 um pin channel on its left edge (in 0.01 um2), which keeps
+  // narrow macros from winning with many small tiles.
+  localparam int unsigned MaxFlopBits = 4096;
+  localparam int unsigned NumMacros = 9;
+  localparam int unsigned MacroDepth[NumMacros] = '{64, 64, 64, 64, 128, 256, 256, 256, 2048};
+  localparam int unsigned MacroWidth[NumMacros] = '{21, 25, 28, 256, 64, 32, 34, 256, 39};
+  localparam int unsigned MacroCost[NumMacros] = '{
+      29655,
+      27110,
+      28630,
+      240030,
+      78643,
+      102856,
+      105478,
+      415800,
+      585670
+  };
 
-  always_ff @(posedge clk_i) begin
-    if (req_i) begin
-      if (we_i) begin
-        mem_q[addr_i] <= wdata_i;
-      end else begin
-        rdata_o <= mem_q[addr_i];
+  function automatic int unsigned cheapest_tiling();
+    int unsigned best = 0;
+    int unsigned best_cost = '1;
+    for (int unsigned m = 0; m < NumMacros; m++) begin
+      int unsigned rows = (Depth + MacroDepth[m] - 1) / MacroDepth[m];
+      int unsigned cols = (Width + MacroWidth[m] - 1) / MacroWidth[m];
+      if (rows * cols * MacroCost[m] < best_cost) begin
+        best = m;
+        best_cost = rows * cols * MacroCost[m];
+      end
+    end
+    return best;
+  endfunction
+
+  localparam int unsigned Macro = cheapest_tiling();
+  localparam int unsigned TileDepth = MacroDepth[Macro];
+  localparam int unsigned TileWidth = MacroWidth[Macro];
+  localparam int unsigned TileAddrW = $clog2(TileDepth);
+  localparam int unsigned Rows = (Depth + TileDepth - 1) / TileDepth;
+  localparam int unsigned Cols = (Width + TileWidth - 1) / TileWidth;
+  localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+  localparam bit UseMacros = (Depth * Width > MaxFlopBits);
+`else
+  localparam bit UseMacros = 1'b0;
+`endif
+
+  if (!UseMacros) begin : gen_flops
+    logic [Width-1:0] mem_q[Depth];
+
+    always_ff @(posedge clk_i) begin
+      if (req_i) begin
+        if (we_i) begin
+          mem_q[addr_i] <= wdata_i;
+        end else begin
+          rdata_o <= mem_q[addr_i];
+        end
       end
     end
   end
+
+`ifdef SRDC_ASAP7_MACROS
+  if (UseMacros) begin : gen_macros
+    // The macro models hold rd_out over write and idle cycles, as the flop
+    // array holds rdata_o. A macro without that hold needs a capture register.
+    logic [Cols*TileWidth-1:0] wdata_wide;
+    // verilator lint_off UNUSEDSIGNAL
+    // Pad columns of the last tile are never read
+    logic [Rows-1:0][Cols*TileWidth-1:0] rdata_rows;
+    // verilator lint_on UNUSEDSIGNAL
+    logic [TileAddrW-1:0] tile_addr;
+    logic [RowW-1:0] row;
+
+    assign wdata_wide = (Cols * TileWidth)'(wdata_i);
+    assign tile_addr  = TileAddrW'(addr_i);
+
+    // Row select
+    if (Rows > 1) begin : gen_rows
+      logic [RowW-1:0] row_q;
+
+      assign row = RowW'(addr_i >> TileAddrW);
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          row_q <= '0;
+        end else if (req_i && !we_i) begin
+          row_q <= row;
+        end
+      end
+
+      assign rdata_o = rdata_rows[row_q][Width-1:0];
+    end else begin : gen_one_row
+      assign row = '0;
+      assign rdata_o = rdata_rows[0][Width-1:0];
+    end
+
+    // Macro tiles
+    for (genvar r = 0; r < Rows; r++) begin : gen_row
+      localparam logic [RowW-1:0] RowIndex = RowW'(r);
+      logic ce;
+
+      assign ce = req_i && (row == RowIndex);
+
+      for (genvar c = 0; c < Cols; c++) begin : gen_col
+        logic [TileWidth-1:0] wd;
+        logic [TileWidth-1:0] rd;
+
+        assign wd = wdata_wide[c*TileWidth+:TileWidth];
+        assign rdata_rows[r][c*TileWidth+:TileWidth] = rd;
+
+        case (Macro)
+          0: begin : gen_64x21
+            fakeram7_64x21 u_macro (
+                .clk    (clk_i),
+                .ce_in  (ce),
+                .we_in  (we_i),
+                .addr_in(tile_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          1: begin : gen_64x25
+            fakeram7_64x25 u_macro (
+                .clk    (clk_i),
+                .ce_in  (ce),
+                .we_in  (we_i),
+                .addr_in(tile_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          2: begin : gen_64x28
+            fakeram7_64x28 u_macro (
+                .clk    (clk_i),
+                .ce_in  (ce),
+                .we_in  (we_i),
+                .addr_in(tile_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          3: begin : gen_64x256
+            fakeram7_64x256 u_macro (
+                .clk    (clk_i),
+                .ce_in  (ce),
+                .we_in  (we_i),
+                .addr_in(tile_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          4: begin : gen_128x64
+            fakeram7_128x64 u_macro (
+                .clk    (clk_i),
+                .ce_in  (ce),
+                .we_in  (we_i),
+                .addr_in(tile_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          5: begin : gen_256x32
+            fakeram7_256x32 u_macro (
+                .clk    (clk_i),
+                .ce_in  (ce),
+                .we_in  (we_i),
+                .addr_in(tile_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          6: begin : gen_256x34
+            fakeram7_256x34 u_macro (
+                .clk    (clk_i),
+                .ce_in  (ce),
+                .we_in  (we_i),
+                .addr_in(tile_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          7: begin : gen_256x256
+            fakeram7_256x256 u_macro (
+                .clk    (clk_i),
+                .ce_in  (ce),
+                .we_in  (we_i),
+                .addr_in(tile_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+          default:
+          begin : gen_2048x39
+            fakeram7_2048x39 u_macro (
+                .clk    (clk_i),
+                .ce_in  (ce),
+                .we_in  (we_i),
+                .addr_in(tile_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
+            );
+          end
+        endcase
+      end
+    end
+  end
+`endif
 
   `SRDC_ASSERT(AddrInRange, req_i |-> (32'(addr_i) < Depth), clk_i, rst_ni)
 

@@ -1,0 +1,76 @@
+# Suevite-RDC build and check targets
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+export TMPDIR ?= /tmp
+
+PYTHON ?= python3
+# Each shipped file list with the top it is linted for
+LINT_BUILDS := rtl/srdc.f:srdc_top rtl/srdc_engine.f:srdc_engine rtl/srdc_sova.f:srdc_sova \
+	rtl/srdc_eq2d.f:srdc_eq2d rtl/srdc_detector.f:srdc_detector rtl/srdc_frontend.f:srdc_frontend \
+	rtl/srdc_seqregs.f:srdc_sequencer rtl/srdc_seqregs.f:srdc_regs
+
+.PHONY: all lint test elab mutants fxloss offset-study synth test-model test-engine test-sova test-eq \
+	test-detector test-seqregs test-timing test-top clean
+
+all: lint test elab
+
+lint:
+	@for build in $(LINT_BUILDS); do \
+	  list=$${build%%:*}; top=$${build##*:}; \
+	  echo "verilator -Wall $$list ($$top)"; \
+	  verilator --lint-only -Wall -Irtl rtl/lint.vlt -f $$list --top-module $$top; \
+	  echo "slang $$list ($$top)"; \
+	  slang -q -Werror -Irtl -f $$list --top $$top; \
+	done
+
+test: test-model test-engine test-sova test-eq test-detector test-seqregs test-timing test-top
+
+test-model:
+	$(PYTHON) -m pytest -q dv/model
+
+test-engine:
+	$(PYTHON) dv/engine/run_engine.py
+
+test-sova:
+	$(PYTHON) dv/sova/run_sova.py
+
+test-eq:
+	sh dv/eq/run.sh
+
+test-detector:
+	$(PYTHON) dv/detector/run.py
+
+test-seqregs:
+	sh dv/seqregs/run.sh
+
+test-timing:
+	$(PYTHON) dv/timing/run_timing.py
+
+test-top:
+	$(PYTHON) dv/run_tests.py -j 2
+
+elab:
+	mkdir -p build
+	yosys -q -l build/elab.log -s syn/elab.ys
+
+mutants:
+	$(PYTHON) dv/mutants/run.py
+
+# Synthesis and pre-placement timing on ASAP7, outside CI
+SYNTH_FLOW = TERM=xterm $(MAKE) -C build/synth -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=3
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	mkdir -p build/synth
+	$(SYNTH_FLOW) synth
+	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl
+
+fxloss:
+	$(PYTHON) dv/model/srdc_float.py
+
+offset-study:
+	$(PYTHON) dv/model/offset_study.py
+
+clean:
+	rm -rf build

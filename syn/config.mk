@@ -1,0 +1,38 @@
+# Suevite-RDC synthesis for ASAP7 through the OpenROAD flow
+
+SRDC_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+SRDC_FILELIST ?= srdc.f
+SRDC_TOP ?= srdc_top
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(SRDC_TOP)
+export DESIGN_NICKNAME = $(SRDC_TOP)
+
+export VERILOG_FILES = $(addprefix $(SRDC_ROOT)/,$(shell grep -v '^\s*\(#\|$$\)' $(SRDC_ROOT)/rtl/$(SRDC_FILELIST))) \
+                       $(wildcard $(SRDC_ROOT)/syn/fake*.sv)
+export VERILOG_INCLUDE_DIRS = $(SRDC_ROOT)/rtl
+export VERILOG_DEFINES = -D SRDC_ASAP7_MACROS
+export SDC_FILE = $(SRDC_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL ?= 1
+export SYNTH_MINIMUM_KEEP_SIZE ?= 2000
+export ADDER_MAP_FILE :=
+
+# One-port fakeram and 1R1W fakeregfile macros behind the RAM wrappers
+SRDC_MACROS = $(basename $(notdir $(wildcard $(SRDC_ROOT)/syn/fake*.sv)))
+export ADDITIONAL_LEFS = $(foreach m,$(SRDC_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(SRDC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.55
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
