@@ -10,7 +10,7 @@ LINT_BUILDS := rtl/srdc.f:srdc_top rtl/srdc_engine.f:srdc_engine rtl/srdc_sova.f
 	rtl/srdc_seqregs.f:srdc_sequencer rtl/srdc_seqregs.f:srdc_regs
 
 .PHONY: all lint test elab mutants fxloss offset-study synth test-model test-engine test-sova test-eq \
-	test-detector test-seqregs test-timing test-top clean
+	test-detector test-seqregs test-timing test-top test-long clean
 
 all: lint test elab
 
@@ -48,6 +48,9 @@ test-timing:
 
 test-top:
 	$(PYTHON) dv/run_tests.py -j 2
+
+test-long:
+	$(PYTHON) dv/run_tests.py --long -j 2
 
 elab:
 	mkdir -p build

@@ -179,6 +179,332 @@ Descriptors
 The packing in ``desc_i`` is that of ``srdc_pkg::desc_t``, with ``tag`` in
 the most significant bits and ``last`` in bit 0.
 
+Sectors and descriptors
+-----------------------
+
+The sequencer pairs every sector on the media with exactly one descriptor,
+in the order in which the descriptors were taken. A sector's position on the
+media follows from the read gate and from the end of the previous sector,
+never from what the sector contains, so a sector whose sync mark is missed or
+whose descriptor is late still keeps every later sector in step. Each sector
+that finds a free context slot carries that slot, and every datapath unit
+looks up the sector's descriptor and configuration by slot number.
+
+All clock numbers below count clocks of ``clk_i``. "Clock t" is the clock in
+which an input is sampled high (at the rising edge that ends it) or in which
+an output is high.
+
+Normal operation
+~~~~~~~~~~~~~~~~
+
+Descriptors are taken on ``desc_valid_i`` and ``desc_ready_o`` into a queue
+of four. ``desc_ready_o`` is low while the queue holds four, so a descriptor
+waits at the port until a place frees.
+
+A read starts when the read gate rises. If ``read_gate_i`` is low in clock
+t-1 and high in clock t, a sector starts, and ``sec_start_o`` is high in
+clock t+1. The front end takes sample 0 of clock t+1 as the sector's first
+ADC sample. The sector takes the descriptor at the head of the queue, if
+there is one in clock t, and it takes the lowest free context slot.
+
+The front end reports the end of the sector's extent with ``sec_end_i``. If
+``sec_end_i`` is high in clock t, the read gate is still high in clock t and
+the sector's descriptor does not have ``last`` set, the next sector starts
+with ``sec_start_o`` in clock t+1. Sectors of one read therefore follow each
+other with no gap. After the sector of a ``last`` descriptor ends, no sector
+starts until the gate has fallen and risen again. A gate held high a little
+past the last sector does not start another sector, and the next read's
+descriptor stays queued for the next rise.
+
+Example: descriptors 7 (``last`` 0) and 8 (``last`` 1) are queued and the
+gate rises in clock 100. Sector 7 starts in clock 101. The front end raises
+``sec_end_i`` in clock 400, sector 8 starts in clock 401, and after its
+``sec_end_i`` nothing starts even if the gate stays high.
+
+The sector's packet leaves the output stream later. When its closing beat has
+left, the output stage pulses ``sector_done_i`` with the sector's tag, final
+status and column count. The sequencer then frees the slot and writes the
+sector's status record, with the slot's counters, into the status FIFO (see
+`Status FIFO`_). Records are written in the order of the
+packets.
+
+Context slots
+~~~~~~~~~~~~~
+
+There are eight slots. A slot holds the descriptor, the scalar front-end and
+detector registers, and the index of the table copy that the sector uses
+(``ctx_t``). The table copy is fixed when the sector starts, and a pending
+table swap is taken at that moment. The descriptor and the registers are
+latched when the sector is paired with its descriptor, which is at the start
+or, for a late descriptor, when it arrives. The slot's per-sector counters
+are cleared when the slot is taken.
+
+A slot is live from its sector's ``sec_start_o`` clock through the clock of
+its ``sector_done_i``. A slot freed by ``sector_done_i`` in clock t can be
+taken by a sector whose start is decided in clock t+1 or later
+(``sec_start_o`` in t+2).
+
+Back-to-back operation with eight slots is guaranteed when every sector's
+extent (preamble, sync mark and data) is at least 258 clocks and each
+sector's ``sector_done_i`` comes at most 1,800 clocks after its
+``sec_end_i``, which is the specification's latency limit. Sector k's slot is
+then free for sector k+8 because 7 x 258 is at least 1,801. At the highest
+column rates 258 clocks are about 861 columns (2.0 G columns/s, for example
+a 128-column preamble, the 16-column mark and 717 data columns) and about
+495 columns (SRTR at 1.15 G columns/s). Shorter sectors work as long as the
+output keeps up, but a sector can then find no free slot.
+
+Late descriptors
+~~~~~~~~~~~~~~~~
+
+If the queue is empty when a sector starts, the sector starts anyway, with
+``sec_ctx_valid_o`` low. The sync window still counts from the sector's
+start. A descriptor taken in clock a is paired with the waiting sector, and
+``sec_ctx_valid_o`` rises in clock a+2. A descriptor taken in the clock of
+the gate's rise is therefore late by one clock. The front end must not raise
+``sec_end_i`` for a sector before its ``sec_ctx_valid_o`` is high, because
+the extent depends on the descriptor's length.
+
+If the gate falls before the descriptor arrives, the sector is ``DESC_LATE``.
+It has produced nothing, its slot is released at once, and the front end
+sends nothing for it. The next descriptor to arrive is consumed by it and is
+retired as an empty packet with ``DESC_LATE`` under its own tag. A
+descriptor taken in clock a is too late when the gate is low in clock a+1.
+
+Retired descriptors
+~~~~~~~~~~~~~~~~~~~
+
+A descriptor whose sector will never be on the media is retired. The
+sequencer offers it to the front end on ``retire_valid_o`` with its tag and
+``retire_status_o``, and the front end sends it through the datapath as a
+sector without data, in order with the sectors. ``retire_valid_o`` stays high
+with the same tag and status until ``retire_ready_i``, except that it drops
+when a datapath reset begins. The front end must accept a retire between
+sectors and while its current sector is still waiting for its descriptor,
+because that descriptor can be queued behind the ones being retired.
+
+A read is abandoned when the gate falls before the read's ``last`` sector has
+ended, or when a datapath reset is taken while the read is open. Every
+remaining descriptor of that read, queued or still to arrive, up to and
+including the one with ``last``, is retired with ``ABANDONED``. Nothing of an
+abandoned read can pair with a later read: a sector of the next read that
+starts meanwhile waits, as for a late descriptor, until the abandoned
+descriptors have been retired.
+
+Retiring follows the order of the descriptors. The abandoned rest of a read
+leaves first, then the descriptor of a ``DESC_LATE`` sector, and then, if
+that descriptor was not ``last``, the rest of its read as ``ABANDONED``.
+
+Example: descriptors 20, 21 and 22 are queued (22 is ``last``) and the gate
+falls during sector 21. The front end closes sector 21 with ``TRUNCATED`` and
+descriptor 22 is retired with ``ABANDONED``. If instead the gate rises and
+falls with the queue empty, and descriptors 30 (``last`` 0) and 31 (``last``
+1) arrive afterwards, 30 is retired with ``DESC_LATE`` and 31 with
+``ABANDONED``.
+
+Errors and their outcomes
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Outcome
+   * - Gate falls inside a sector with a descriptor
+     - ``sec_abort_o`` in the clock after the fall. The front end ends the
+       sector with ``TRUNCATED``. If the read is not finished, the rest is
+       retired ``ABANDONED``.
+   * - Gate falls before the descriptor arrives
+     - ``sec_abort_o`` as above. The next descriptor is retired
+       ``DESC_LATE``.
+   * - Gate falls in the clock of ``sec_end_i``
+     - The sector ends normally, with no ``sec_abort_o`` and no next sector.
+       The rest of an unfinished read is ``ABANDONED``.
+   * - No free slot at the start
+     - The sector starts with ``sec_has_slot_o`` low and ``sec_status_o`` set
+       to ``NO_SLOT``, is paired with its descriptor as usual, and gives an
+       empty packet with ``NO_SLOT``. Acquisition is never held.
+   * - Datapath reset
+     - The open packet is closed ``TRUNCATED``, every other sector in flight
+       is reported ``FLUSHED``, and the rest of the read is ``ABANDONED``.
+   * - More than 32 sectors in flight
+     - A sector that cannot be tracked gets no ``FLUSHED`` record if a
+       datapath reset later removes it. ``STATUS.STAT_LOST`` is set and
+       ``CNT_STAT_LOST`` counts it.
+
+``sec_abort_o`` is high in clock t+1 when the gate is high in clock t-1, low
+in clock t, a sector is in progress and ``sec_end_i`` is low in clock t. A
+sector is in progress from its ``sec_start_o`` clock until its ``sec_end_i``
+or abort. After ``sec_abort_o`` the front end must not raise ``sec_end_i``
+for that sector, even if its extent had already ended, because the next
+``sec_end_i`` would end the following sector. The sequencer ignores
+``sec_end_i`` while no sector is in progress.
+
+Datapath reset
+~~~~~~~~~~~~~~
+
+Writing ``CTRL.DP_RESET`` flushes every sector in flight and leaves the
+registers, tables, counters and status FIFO alone. The sequence is:
+
+1. ``flush_req_o`` rises two clocks after the setup phase of the write, and
+   ``desc_ready_o`` and ``retire_valid_o`` go low with it. No sector starts
+   while ``flush_req_o`` is high. A read whose gate rises in that time gets
+   no sector and is treated like a ``DESC_LATE`` sector, so its descriptor
+   does not pair with a later read.
+2. The output stage lets the beat it presents finish its handshake. If a
+   packet is still open at the port, the output stage closes it with one more
+   beat that has ``TKEEP`` all zero, ``TLAST`` set and ``TRUNCATED`` as its
+   status. That packet gives its own ``sector_done_i`` and record once the
+   closing beat has left.
+3. With no beat presented and no packet open, the output stage raises
+   ``flush_ack_i`` for exactly one clock, at least one clock after the
+   ``sector_done_i`` of a closed packet. ``flush_req_o`` is still high in that
+   clock. No ``sector_done_i`` and no beat come in the ``flush_ack_i`` clock
+   or in the ``flush_o`` clock.
+4. ``flush_o`` is high for exactly one clock, the clock after
+   ``flush_ack_i``, and every datapath unit clears itself in that clock.
+   ``flush_req_o`` is low again in it.
+5. In the following clocks the sequencer writes one ``FLUSHED`` record per
+   clock for every sector that was paired and had not reached
+   ``sector_done_i``, oldest first. A retired descriptor whose empty packet
+   had not left is one of them, and its record has ``FLUSHED`` added to its
+   status. Then ``STATUS.FLUSH_BUSY`` falls and ``INT_STATUS.FLUSH_DONE`` is
+   set.
+
+Every sector that was paired before the reset therefore has exactly one
+record, and it has either a packet or ``FLUSHED`` in that record, never both.
+A sector whose first beats were already in the output FIFO but not yet at the
+port is flushed and gives no packet.
+
+Example: descriptors 256, 257 and 258 (``last``) form one read, and
+``CTRL.DP_RESET`` is written while the packet of 256 is leaving and 257 is on
+the media. The packet of 256 ends with a closing beat and a record with
+``TRUNCATED``. Sector 257 gets a ``FLUSHED`` record and no packet. Descriptor
+258 is retired as an empty packet with ``ABANDONED`` once the ``FLUSHED``
+record is written.
+
+``desc_ready_o`` can be high again from the clock after ``flush_o``, so a
+descriptor offered in that clock is taken. The next sector starts at the next
+rise of the gate seen in or after the ``flush_o`` clock. A gate that is still
+high after the reset must fall and rise first. A sector that was waiting for
+its descriptor when the reset was taken is treated as ``DESC_LATE``. Retiring
+resumes once the ``FLUSHED`` records are written.
+
+Hardware reset
+~~~~~~~~~~~~~~
+
+While ``rst_ni`` is low every flop of the sequencer and registers is reset,
+``desc_ready_o`` is low and no port accepts a transfer. The queue, the slots
+and the pending retires are emptied, and nothing is reported for sectors in
+flight. ``desc_ready_o`` rises at the first clock edge after ``rst_ni``
+rises, so a descriptor offered in the first clock after reset is taken in the
+second. The read gate counts as high at reset: it must be seen low at least
+once after reset before a rise starts a sector.
+
+Concurrent events
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Events in one clock
+     - Outcome
+   * - Descriptor offered in the clock the queue frees a place
+     - Not taken. ``desc_ready_o`` rises in the next clock.
+   * - ``sector_done_i`` frees a slot in the clock a sector starts
+     - The freed slot is not available to that sector.
+   * - APB write to a table in the clock a swap is taken
+     - Cannot happen: shadow writes are refused while a swap is pending.
+   * - ``CTRL.SWAP`` written in the clock a pending swap is taken
+     - The request merges with the one taken, and no swap stays pending.
+   * - Status record pushed and popped, FIFO not full
+     - Both happen. A read in that clock sees the FIFO before the push.
+   * - Status record pushed and popped, FIFO full
+     - The pushed record is dropped and counted as lost.
+   * - Counter read in the clock it increments
+     - The read returns the value before the increment.
+   * - Counter cleared in the clock it increments
+     - The counter holds the increment.
+   * - ``INT_STATUS`` bit cleared in the clock its event occurs
+     - The bit stays set.
+   * - Gate falls in the clock a late descriptor would pair
+     - The sector is ``DESC_LATE`` and the descriptor is retired.
+
+Sequencer ports
+~~~~~~~~~~~~~~~
+
+These ports connect the sequencer with the front end, the output stage and
+the register block. Outputs come from flops or from decodes of flops, except
+``swap_take_o``, which also depends on ``read_gate_i`` and ``sec_end_i`` in
+the same clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 66
+
+   * - Port
+     - Dir
+     - Description
+   * - ``sec_start_o``
+     - out
+     - One-clock pulse, a sector starts with sample 0 of this clock
+   * - ``sec_has_slot_o``, ``sec_slot_o``
+     - out
+     - Slot of the current sector, valid from ``sec_start_o``
+   * - ``sec_status_o``
+     - out
+     - ``NO_SLOT`` when the sector has no slot, otherwise zero
+   * - ``sec_ctx_valid_o``
+     - out
+     - High while the current sector is paired with its descriptor
+   * - ``sec_tag_o``, ``sec_ctx_o``
+     - out
+     - Tag and full context of the current sector, valid with
+       ``sec_ctx_valid_o`` (``sec_ctx_o`` also serves sectors without a
+       slot)
+   * - ``sec_abort_o``
+     - out
+     - One-clock pulse, the gate fell inside the current sector
+   * - ``sec_end_i``
+     - in
+     - One-clock pulse, the current sector's extent has ended
+   * - ``retire_valid_o``, ``retire_ready_i``
+     - out, in
+     - Retire handshake
+   * - ``retire_tag_o``, ``retire_status_o``
+     - out
+     - Tag, and ``DESC_LATE`` or ``ABANDONED``
+   * - ``ctx_o``
+     - out
+     - ``ctx_t`` of all eight slots
+   * - ``flush_o``
+     - out
+     - One-clock datapath clear
+   * - ``flush_req_o``, ``flush_ack_i``
+     - out, in
+     - Datapath reset handshake with the output stage
+   * - ``sector_done_i``, ``sector_done_info_i``
+     - in
+     - Closing beat handshaken, with ``sector_done_t``
+   * - ``erase_inc_i``, ``erase_slot_i``, ``erase_cols_i``
+     - in
+     - Adds 0 to 4 erased columns to a slot
+   * - ``slip_i``, ``slip_slot_i``
+     - in
+     - Adds one loop slip
+   * - ``sync_i``, ``sync_found_i``, ``sync_slot_i``
+     - in
+     - Sync result of a slot's sector
+   * - ``bin_i``, ``bin_slot_i``, ``bin_value_i``
+     - in
+     - One offset-window decision, counted in the histogram and kept as the
+       final bin
+
+Counter reports must name a live slot. Reports in the ``flush_o`` clock are
+ignored.
+
 Output stream
 -------------
 
@@ -242,6 +568,1125 @@ Sector status bits:
    * - 7
      - ``ABANDONED``
      - The sector's read was abandoned before the sector started.
+
+Registers
+---------
+
+Software sees Suevite-RDC through one APB4 slave on ``clk_i``. Behind it sit
+the control and status registers, the scalar configuration that is latched
+into every sector's context, three global counters, the status FIFO with one
+record per finished sector, and the shadow copies of the bank table and the
+offset threshold table. The C header ``sw/srdc_regs.h`` carries the same map.
+
+Accesses
+~~~~~~~~
+
+Every register answers with no wait state. An access takes effect at the end
+of its setup phase (the clock with ``psel_i`` high and ``penable_i`` low), and
+``pready_o`` is high in the first clock of the access phase. Read data is the
+register value at the end of the setup phase. A write changes the register at
+that same clock edge, so a read in the next transfer returns the new value.
+
+A table access needs the table's RAM port, which its datapath reader (the
+equalizer for the bank table, the offset estimator for the threshold table)
+owns in every clock it asks for it. An APB table access takes the port in its
+setup phase if the reader does not ask for it in that clock. Otherwise it
+waits in the access phase, with ``pready_o`` low, until a clock in which the
+reader does not ask, and completes one clock later. A table access therefore
+completes with no wait state when the port is free.
+
+``pprot_i`` is ignored. A write must have ``pstrb_i`` all ones. A transfer is
+refused with ``pslverr_o`` high, and then writes nothing and pops nothing, in
+these cases:
+
+- the address is not in the map below,
+- a write with ``pstrb_i`` other than ``4'b1111``,
+- a write to a read-only register (``ID``, ``VERSION``, the ``STAT`` words),
+- a write to either table while a swap is pending or the shadow copy is busy.
+
+A refused read returns zero. Reserved bits read as zero and ignore writes.
+
+Register map
+~~~~~~~~~~~~
+
+Offsets are byte addresses on ``paddr_i``. Bits 1:0 are ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 10 60
+
+   * - Offset
+     - Name
+     - Access
+     - Contents
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x53524443 (``SRDC`` in ASCII)
+   * - 0x0004
+     - ``VERSION``
+     - RO
+     - 0x00010000, major version in bits 31:16
+   * - 0x0008
+     - ``CTRL``
+     - RW
+     - Datapath reset and table swap request
+   * - 0x000C
+     - ``STATUS``
+     - RO, W1C
+     - Swap and flush state, status FIFO level, lost-record flag
+   * - 0x0010
+     - ``INT_STATUS``
+     - W1C
+     - Interrupt causes
+   * - 0x0014
+     - ``INT_ENABLE``
+     - RW
+     - Interrupt enables, reset 0
+   * - 0x0040
+     - ``CNT_OVF_COLS``
+     - RO, write clears
+     - Columns dropped by output FIFO overflow
+   * - 0x0044
+     - ``CNT_OVERRUN``
+     - RO, write clears
+     - Engine input buffer overruns (segments)
+   * - 0x0048
+     - ``CNT_STAT_LOST``
+     - RO, write clears
+     - Status records lost
+   * - 0x0080 to 0x0098
+     - ``STAT0`` to ``STAT6``
+     - RO
+     - Oldest record of the status FIFO. Reading ``STAT6`` pops it.
+   * - 0x0100 to 0x0120
+     - ``FE_*``
+     - RW
+     - Front-end configuration
+   * - 0x0140
+     - ``DET``
+     - RW
+     - Detector configuration
+   * - 0x1000 to 0x17FC
+     - ``BANK``
+     - RW
+     - Shadow copy of the bank table
+   * - 0x3000 to 0x3080
+     - ``THR``
+     - RW
+     - Shadow copy of the offset threshold table and hysteresis
+
+Control and status
+~~~~~~~~~~~~~~~~~~
+
+.. list-table:: ``CTRL``
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - Bit
+     - Field
+     - Behaviour
+   * - 0
+     - ``DP_RESET``
+     - Writing 1 starts a datapath reset. Reads 1 until the reset has
+       finished (``STATUS.FLUSH_BUSY``). Writing 1 while it reads 1 has no
+       effect.
+   * - 1
+     - ``SWAP``
+     - Writing 1 requests a table swap at the next sector start. Reads 1
+       while the swap is pending. A request written while one is pending
+       merges with it, also in the clock the pending swap is taken.
+
+Writing 0 to a ``CTRL`` bit has no effect.
+
+.. list-table:: ``STATUS``
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - ``SWAP_PENDING``
+     - A swap has been requested and not yet taken.
+   * - 1
+     - ``COPY_BUSY``
+     - A live context slot still refers to the shadow copy (the copy that
+       was active before the last swap).
+   * - 2
+     - ``FLUSH_BUSY``
+     - A datapath reset is in progress.
+   * - 12:8
+     - ``STAT_LEVEL``
+     - Records in the status FIFO, 0 to 16.
+   * - 16
+     - ``STAT_LOST``
+     - Sticky. A status record was lost. Write 1 to clear.
+
+Interrupts
+~~~~~~~~~~
+
+``INT_STATUS`` bits are set by events and cleared by writing 1. An event in
+the clock of the clearing write leaves its bit set. ``irq_o`` is high while
+any bit of ``INT_STATUS`` is set together with its ``INT_ENABLE`` bit. It is
+driven from a flop that changes at the same clock edge as those registers.
+
+.. list-table:: ``INT_STATUS`` and ``INT_ENABLE``
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - ``RECORD``
+     - A record is written into the status FIFO.
+   * - 1
+     - ``LOST``
+     - A status record is lost (see ``CNT_STAT_LOST``).
+   * - 2
+     - ``SWAP_DONE``
+     - A pending swap is taken at a sector start.
+   * - 3
+     - ``SHADOW_FREE``
+     - ``COPY_BUSY`` falls, so the shadow copy is writable again.
+   * - 4
+     - ``FLUSH_DONE``
+     - A datapath reset has finished and its ``FLUSHED`` records are in the
+       status FIFO.
+
+Global counters
+~~~~~~~~~~~~~~~
+
+The three counters are 32 bits wide, start at 0 and saturate at
+0xFFFFFFFF. Writing any value clears one. A read returns the value before any
+increment of the same clock. An increment in the clock of the clearing write
+is kept, so the counter then reads as that increment.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Counter
+     - Counts
+   * - ``CNT_OVF_COLS``
+     - Columns dropped by the output FIFO (``OVERFLOW`` sectors).
+   * - ``CNT_OVERRUN``
+     - Segments that met an engine input buffer overrun.
+   * - ``CNT_STAT_LOST``
+     - Records dropped because the status FIFO was full, plus sectors that
+       could not be tracked for a later ``FLUSHED`` record (more than 32
+       sectors in flight).
+
+Status FIFO
+~~~~~~~~~~~
+
+Every sector that ends with a packet on the output stream, and every sector
+that a datapath reset removes, writes one record, in the order of the
+packets. The FIFO holds 16 records. A record that arrives while it holds 16
+is dropped, ``STATUS.STAT_LOST`` and ``INT_STATUS.LOST`` are set and
+``CNT_STAT_LOST`` counts it. This holds even when the same clock pops a
+record, because the full test uses the level before the clock.
+
+The oldest record is read as seven words, in any order and as often as
+needed. Reading ``STAT6`` pops the record. Reading any word of an empty FIFO
+returns zero and pops nothing. A read sees the FIFO as it was before a record
+pushed in the same clock.
+
+Software should read ``STAT0`` first and go on only if its ``VALID`` bit is
+set. Reading ``STAT6`` after finding the FIFO empty would pop a record that
+arrived in between, unseen.
+
+.. list-table:: Status record
+   :header-rows: 1
+   :widths: 12 12 20 56
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - ``STAT0``
+     - 15:0
+     - ``TAG``
+     - Descriptor tag
+   * -
+     - 23:16
+     - ``STATUS``
+     - Sector status bits, as in ``TUSER`` on the closing beat
+   * -
+     - 24
+     - ``SYNC_FOUND``
+     - The sync mark was found
+   * -
+     - 25
+     - ``SYNC_VALID``
+     - The front end reported a sync result for the sector
+   * -
+     - 31
+     - ``VALID``
+     - A record is present
+   * - ``STAT1``
+     - 15:0
+     - ``COLUMNS``
+     - Columns sent on the output stream
+   * -
+     - 31:16
+     - ``ERASE_COLS``
+     - Erased columns, saturating at 65,535
+   * - ``STAT2``
+     - 15:0
+     - ``SLIPS``
+     - Loop slips, saturating at 65,535
+   * -
+     - 19:16
+     - ``FINAL_BIN``
+     - Offset bin of the last window decision
+   * -
+     - 20
+     - ``BIN_VALID``
+     - At least one window made a decision
+   * - ``STAT3`` to ``STAT6``
+     - 31:0
+     - ``HIST``
+     - Offset-bin histogram. Bin ``b`` is byte ``b mod 4`` of word
+       ``STAT(3 + b / 4)``, a count of windows saturating at 255.
+
+The counters of a record are those of the sector's context slot. A sector
+without a slot (``NO_SLOT``) or without a sector on the media (``DESC_LATE``,
+``ABANDONED``) has zero counters. A ``FLUSHED`` record carries the tag, the
+status bits known when the sector was paired plus ``FLUSHED``, and zero in
+every other field.
+
+Configuration registers
+~~~~~~~~~~~~~~~~~~~~~~~
+
+These fields are latched into a sector's context when the sector is paired
+with its descriptor, so a write reaches the next sector that is paired, never
+one already running. Their meaning and units are defined in `Front end`_ and, for ``llr_shift``, in the detection arithmetic. The reset
+values give a dual-reader sector with a 128-column preamble, the default sync
+mark and unity gain.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 24 14
+
+   * - Register
+     - Bits
+     - Field
+     - Reset
+   * - ``FE_LOOP`` 0x0100
+     - 3:0
+     - ``bl_shift``
+     - 6
+   * -
+     - 7:4
+     - ``gain_shift``
+     - 8
+   * -
+     - 15:8
+     - ``gain_init``
+     - 64
+   * -
+     - 23:16
+     - ``asym``
+     - 0
+   * - ``FE_TA`` 0x0104
+     - 7:0
+     - ``ta_thresh``
+     - 96
+   * -
+     - 11:8
+     - ``ta_shift``
+     - 4
+   * -
+     - 23:16
+     - ``guard``
+     - 16
+   * - ``FE_NCO`` 0x0108
+     - 23:0
+     - ``nco_step``
+     - 0x400000
+   * - ``FE_GAINS`` 0x010C
+     - 3:0
+     - ``acq_kp_shift``
+     - 7
+   * -
+     - 7:4
+     - ``acq_ki_shift``
+     - 7
+   * -
+     - 11:8
+     - ``trk_kp_shift``
+     - 6
+   * -
+     - 15:12
+     - ``trk_ki_shift``
+     - 7
+   * - ``FE_ACQ`` 0x0110
+     - 15:0
+     - ``acq_len``
+     - 96
+   * -
+     - 31:16
+     - ``preamble_len``
+     - 128
+   * - ``FE_SYNC`` 0x0114
+     - 15:0
+     - ``sync_pattern``
+     - 0xA3C5
+   * -
+     - 31:16
+     - ``sync_mask``
+     - 0xFFFF
+   * - ``FE_SYNC_WIN`` 0x0118
+     - 15:0
+     - ``sync_win_start``
+     - 64
+   * -
+     - 31:16
+     - ``sync_win_len``
+     - 256
+   * - ``FE_SYNC_TOL`` 0x011C
+     - 3:0
+     - ``sync_tol``
+     - 2
+   * -
+     - 15:8
+     - ``r1_phase``
+     - 0
+   * - ``FE_SLIP`` 0x0120
+     - 7:0
+     - ``slip_thresh``
+     - 64
+   * -
+     - 15:8
+     - ``slip_len``
+     - 16
+   * - ``DET`` 0x0140
+     - 2:0
+     - ``llr_shift``
+     - 4
+
+Tables and swaps
+~~~~~~~~~~~~~~~~
+
+The bank table and the offset threshold table each have two copies, the
+active one and the shadow. APB reaches only the shadow. Both tables swap
+together, so one copy index (0 or 1) names the pair, and it is carried in
+every sector context (``ctx_t.table_copy``). After reset copy 0 is active and
+copy 1 is the shadow. The RAM contents are not reset.
+
+Software writes the shadow and then writes ``CTRL.SWAP``. The swap is taken
+at the next sector start, including a sector that finds no free slot, and
+that sector and every later one use the new active copy. A sector keeps the
+copy it started with until its slot is freed. The old active copy becomes the
+shadow at once, but it stays busy (``STATUS.COPY_BUSY``) until no live slot
+refers to it. Shadow writes are refused while a swap is pending or the shadow
+is busy, and shadow reads are always allowed. An APB write therefore never
+meets a swap on the same copy.
+
+Example: software fills copy 1 and requests a swap while sectors A and B use
+copy 0. Sector C starts, takes the swap and uses copy 1, and copy 0 is now
+the shadow but busy. Writes to it get ``pslverr_o`` until the closing beats
+of A and B have left, which sets ``INT_STATUS.SHADOW_FREE``.
+
+.. list-table:: Bank table
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Address
+     - Word
+   * - 0x1000 + entry * 0x80 + word * 4
+     - Word ``word`` (0 to 31) of bank entry ``entry`` (0 to 15)
+
+Words 0 to 23 hold the 48 equalizer coefficients, two per word, with
+coefficient ``2w`` in bits 9:0 and ``2w + 1`` in bits 25:16 of word ``w``.
+Coefficient ``i = (t * 2 + l) * 12 + k`` belongs to output track ``t``, lane
+``l`` and tap ``k``. Word 24 holds track 0's ``h0`` (6:0), ``h1`` (14:8) and
+``h2`` (22:16). Word 25 holds track 0's ``g1`` (6:0), ``g2`` (14:8), ``p1``
+(21:16) and ``p2`` (29:24). Words 26 and 27 hold the same for track 1. Words
+28 to 31 are stored but unused.
+
+.. list-table:: Offset threshold table
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Address
+     - Word
+   * - 0x3000 + bin * 8
+     - Lower threshold of bin ``bin`` (0 to 15), 32 bits
+   * - 0x3000 + bin * 8 + 4
+     - Upper threshold of bin ``bin``, 32 bits
+   * - 0x3080
+     - Hysteresis, bits 15:0 used, 32 bits stored
+
+Addresses 0x3084 to 0x30FC are not mapped.
+
+Table read ports
+~~~~~~~~~~~~~~~~
+
+The equalizer reads the bank table and the offset estimator the threshold
+table through one port each. A request is granted in the clock it is made,
+and the word is on the data output in the next clock. The reader names the
+copy, so a sector that started before a swap keeps reading its own copy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``bank_req_i``
+     - in
+     - 1
+     - Read request
+   * - ``bank_copy_i``
+     - in
+     - 1
+     - Table copy, from the sector context
+   * - ``bank_addr_i``
+     - in
+     - 9
+     - ``entry * 32 + word``
+   * - ``bank_gnt_o``
+     - out
+     - 1
+     - Equal to ``bank_req_i``
+   * - ``bank_rdata_o``
+     - out
+     - 32
+     - Word, valid the clock after the grant
+   * - ``thr_req_i``, ``thr_copy_i``
+     - in
+     - 1, 1
+     - As for the bank table
+   * - ``thr_addr_i``
+     - in
+     - 6
+     - ``bin * 2`` for the lower and ``bin * 2 + 1`` for the upper
+       threshold, 32 for the hysteresis
+   * - ``thr_gnt_o``, ``thr_rdata_o``
+     - out
+     - 1, 32
+     - As for the bank table
+
+Reset
+~~~~~
+
+While ``rst_ni`` is low, ``pready_o``, ``pslverr_o`` and ``irq_o`` are low and
+every register takes its reset value. The table RAMs keep their contents but
+copy 0 becomes active again, so software must rewrite the tables after a
+hardware reset. A transfer whose setup phase is the first clock after
+``rst_ni`` rises completes normally with no wait state. A datapath reset
+(``CTRL.DP_RESET``) leaves every register, counter, table and the status FIFO
+as they are.
+
+Front end
+---------
+
+The front end turns the AFE samples of both readers into columns of the two
+equalizer lanes. Each reader has an ingress unit that removes the baseline,
+sets the gain and corrects MR asymmetry. One NCO and one second-order
+Mueller-Muller loop then recover the bit timing for both readers, a cubic
+interpolator per reader computes the recovered samples, and the sync-mark
+search fixes where column 0 is. Columns are sent to the equalizer four at a
+time. This document gives the arithmetic bit for bit, so that a model written
+from it matches the RTL on every column, flag and status bit.
+
+Integers are two's complement. ``floor(a / 2^k)`` is an arithmetic right
+shift. ``sat(x, w)`` clamps ``x`` to the range of a ``w``-bit signed number
+and ``clamp(x, lo, hi)`` to ``[lo, hi]``. Python's ``>>`` and ``//`` give the
+same results as the RTL.
+
+Sector timeline
+~~~~~~~~~~~~~~~
+
+A sector begins in the clock in which ``sec_start_i`` is high. We number the
+clocks of a sector from 0 at that clock (the sector clock ``q``) and its ADC
+samples from 0 at sample 0 of that clock, so sample ``i`` of sector clock
+``q`` is sector sample ``n = 4q + i``. Both readers share this numbering.
+
+The sector runs once its context is known. The run starts at the sector
+clock ``qv``, the first clock at or after the start in which
+``sec_ctx_valid_i`` is high and which is at least 16 clocks after the most
+recent ``sec_abort_i``. In that clock the front end latches
+``sec_ctx_i`` (mode, length and ``fe_cfg_t``), ``sec_has_slot_i``,
+``sec_slot_i``, ``sec_tag_i`` and ``sec_status_i``. Nothing is computed for
+clocks before ``qv``. The sync window still counts from sample 0, so a late
+descriptor, or a start right after an abort, shortens the time left to find
+the mark. For example, a sector that starts 3 clocks after an abort with its
+context already valid runs from sector clock 13.
+
+A mode value of 3 is treated as 2. The number of recovered samples per column
+``spc`` is 1 in conventional and dual-reader mode and 2 in SRTR mode.
+
+Ingress
+~~~~~~~
+
+Both readers use the same arithmetic, each with its own state. The state is
+set at ``qv`` and updated once per clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Format
+     - Value at ``qv``
+     - Meaning
+   * - ``B``
+     - 16-bit signed, LSB = 1/256 sample LSB
+     - 0
+     - Baseline estimate
+   * - ``G``
+     - 16-bit unsigned, LSB = 2^-14
+     - ``gain_init * 256``
+     - Gain, so ``gain_init`` = 64 is a gain of 1
+   * - ``L``
+     - 16-bit signed
+     - 0
+     - Low-pass of the clock sums, about 64 times the mean sample
+   * - ``dist``
+     - 0 to 511
+     - 511
+     - Samples since the last raw erasure flag
+
+For the samples ``x[0..3]`` of clock ``q`` (8-bit, element 0 earliest), with
+``B`` and ``G`` the values for clock ``q``:
+
+.. code-block:: text
+
+   u[i] = x[i] - floor(B / 256)
+   v[i] = sat(floor((u[i] * floor(G / 64) + 128) / 256), 8)
+   z[i] = sat(v[i] - floor(asym * v[i] * v[i] / 2^14), 8)
+
+``z`` is the ingress output, the sample that timing recovery interpolates.
+``asym`` is the signed 8-bit register field. For a sample before ``qv`` we
+take ``z = 0`` and its erasure flag as 0.
+
+The loops use a binary slicer at the fixed level ``R = 48``:
+
+.. code-block:: text
+
+   d[i]  = +1 if z[i] >= 0 else -1
+   Eb    = sum over i of (z[i] - R * d[i])
+   Eg    = sum over i of (|z[i]| - R)
+   dB(q) = floor(Eb * 2^8 / 2^bl_shift)      (0 when bl_shift = 0)
+   dG(q) = floor(Eg * 2^8 / 2^gain_shift)    (0 when gain_shift = 0)
+
+The update from clock ``q`` first applies to clock ``q + 8``. With
+``U(q) = dB(q)`` and ``V(q) = dG(q)`` for an unfrozen clock ``q >= qv`` and
+zero otherwise:
+
+.. code-block:: text
+
+   B(q + 1) = sat(B(q) + U(q - 7), 16)
+   G(q + 1) = clamp(G(q) - V(q - 7), 0, 65535)
+
+A ``bl_shift`` or ``gain_shift`` of 0 therefore holds that loop at its start
+value. Note that ``gain_shift`` = 0 and ``gain_init`` = 64 make the ingress
+gain exactly 1, which is what a bank table designed at the raw ADC scale
+expects.
+
+Erasure flags and loop freeze
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Saturation and thermal asperity set flags per sample. For clock ``q``:
+
+.. code-block:: text
+
+   s      = x[0] + x[1] + x[2] + x[3]
+   L      = L + floor((16 * s - L) / 2^ta_shift)
+   ta     = floor(|L| / 64) > ta_thresh          (L after the update)
+   sat[i] = (x[i] == -128) or (x[i] == 127)
+
+The asperity flag is extended forward by ``guard`` samples. For each sample
+in order, ``dist`` becomes 0 when ``ta`` is set and ``min(dist + 1, 511)``
+otherwise, and the sample's erasure flag is ``sat[i] or dist <= guard``. With
+``guard`` = 0 only the raw flags remain.
+
+A clipped sample is erased alone. The sync mark is written on every track,
+so its runs of equal bits clip the ADC in most sectors (a dual-reader reader
+sees its own track and 0.39 of each neighbour in phase). With the guard
+applied to those samples, the first six to ten data columns of a sector
+would be erased and decoded as coin flips.
+
+A clock ``q`` is frozen when an erasure flag is set on any of its samples of
+a reader that the sector uses: reader 0 in conventional and SRTR mode, both
+readers in dual-reader mode. Flags of an unused reader are ignored. A frozen
+clock gives no update to ``B`` or ``G`` of either reader. Output
+``freeze_o`` is high 8 clocks after the AFE clock of a frozen sector clock.
+The equalizer's LMS and the offset estimator use the column erasure flags.
+
+NCO
+~~~
+
+The NCO places the recovered sampling instants on the sector sample axis. Its
+phase ``P`` is a 24-bit unsigned number in units of ``2^-22`` samples, so
+``2^22`` is one ADC sample and ``nco_step = 0x400000`` is one recovered
+sample per ADC sample. ``P`` is 0 at ``qv``, so the first instant is sample
+``4 * qv``.
+
+For each clock ``q >= qv`` the loop gives the step ``T(q)`` (next section).
+The clock holds the instants ``P + j * T`` for ``j = 0, 1, 2, 3`` that are
+below ``2^24`` (four samples). Instant ``j`` has
+
+.. code-block:: text
+
+   n  = 4q + floor((P + j*T) / 2^22)       sector sample
+   mu = floor((P + j*T) / 2^14) mod 256    fraction, LSB = 1/256 sample
+
+and then ``P = P + k * T - 2^24`` for the ``k`` instants of the clock.
+Because ``T`` is clamped to at least ``2^22`` (one sample), a clock never
+holds more than four instants, and because it is below ``2^24`` every clock
+holds at least one. Recovered samples are numbered ``k = 0, 1, 2, ...`` in
+order from the first instant of the run.
+
+As an example, with ``T = 0x4CCCCD`` (1.2 samples, dual-reader mode at 2.0 G
+columns per second) and ``P = 0``, the first clock holds instants at 0, 1.2,
+2.4 and 3.6 samples, and the next clock starts with ``P`` at 0.8 samples and
+holds three.
+
+Interpolator
+~~~~~~~~~~~~
+
+Each instant gives one recovered sample per reader from the ingress outputs
+``z`` of that reader, by the cubic (Catmull-Rom) Farrow structure. For
+reader 0 the instant is ``(n, mu)``. For reader 1 it is moved by ``r1_phase``
+(LSB = 1/256 sample, unsigned):
+
+.. code-block:: text
+
+   t1  = mu + r1_phase
+   n1  = n + floor(t1 / 256)
+   mu1 = t1 mod 256
+
+With ``a = z[m-1]``, ``b = z[m]``, ``c = z[m+1]``, ``e = z[m+2]`` for the
+instant ``(m, f)``:
+
+.. code-block:: text
+
+   C1 = c - a
+   C2 = 2a - 5b + 4c - e
+   C3 = -a + 3b - 3c + e
+   s1 = floor(C3 * f / 16)
+   a2 = s1 + 16 * C2
+   s2 = floor(a2 * f / 256)
+   a1 = s2 + 16 * C1
+   s3 = floor(a1 * f / 256)
+   y  = sat(floor((32 * b + s3 + 16) / 32), 8)
+
+The erasure flag of a recovered sample is the OR of the erasure flags of its
+four input samples ``z[m-1]`` to ``z[m+2]``. We call the reader 0 sample and
+flag ``y0[k]``, ``f0[k]`` and the reader 1 sample and flag ``y1[k]``,
+``f1[k]``.
+
+Timing loop
+~~~~~~~~~~~
+
+The Mueller-Muller detector runs on the reader 0 samples in conventional and
+SRTR mode, in SRTR mode on every recovered sample (even and odd):
+
+.. code-block:: text
+
+   d[k] = +1 if y0[k] >= 0 else -1
+   e[k] = y0[k] * d[k-1] - y0[k-1] * d[k]      (e[0] = 0)
+   E(q) = sum of e[k] over the recovered samples of clock q
+
+In conventional mode, once acquisition is over (error clocks ``m`` with
+``m - qv >= acq_len``), a term counts only when both of its samples are
+strong, ``|y0[k]| >= 24`` and ``|y0[k-1]| >= 24``, and is zero otherwise.
+The decisions on weaker samples are often wrong, and dropping their terms
+cuts the detector noise per unit of phase error by about 40%.
+
+In dual-reader mode it uses both readers, and each decision takes a quarter
+of the other reader's sample away first:
+
+.. code-block:: text
+
+   d0[k] = +1 if 4 * y0[k] - y1[k] >= 0 else -1
+   d1[k] = +1 if 4 * y1[k] - y0[k] >= 0 else -1
+   e[k]  = y0[k] * d0[k-1] - y0[k-1] * d0[k]
+         + y1[k] * d1[k-1] - y1[k-1] * d1[k]   (e[0] = 0)
+   E(q)  = floor((sum of e[k] over the recovered samples of clock q) / 2)
+
+The raw slicer is wrong on about one bit in eight in dual-reader mode, mostly
+because of the other detected track, and those errors cut the detector gain
+to a third. The quarter is close to the cross-track pulse at the reader
+(0.39), and the second reader's error lowers the self-noise further.
+
+A clock is frozen for the timing loop when any of its recovered samples has
+a flag set on a used lane: ``f0`` in conventional and SRTR mode, ``f0`` or
+``f1`` in dual-reader mode. The error of clock ``m`` is used at clock
+``m + 12``. With ``E' = E(q - 12)`` when ``q - 12 >= qv`` and that clock is
+not frozen, and ``E' = 0`` otherwise, the loop at clock ``q`` is
+
+.. code-block:: text
+
+   t    = (q - 12) - qv
+   acq  = t < acq_len
+   hold = t < floor(acq_len / 2)
+   g    = 0 if t < 8 * acq_len, 1 if t < 32 * acq_len, 2 otherwise
+   kp   = acq_kp_shift if acq else min(15, trk_kp_shift + g)
+   ki   = acq_ki_shift if acq else min(15, trk_ki_shift + 2 * g)
+   T(q) = clamp(nco_step + floor(I / 256) + floor(E' * 2^14 / 2^kp),
+                2^22, 2^24 - 1)
+   I    = I if hold else clamp(I + floor(E' * 2^16 / 2^ki), -2^29, 2^29 - 1)
+
+``I`` is the integrator (LSB = ``2^-30`` samples), 0 at ``qv``. ``T(q)`` uses
+``I`` before the update of clock ``q``. Acquisition lasts ``acq_len`` clocks
+of errors from the run start, and then the tracking gains take over. They
+narrow in two gears, at 8 and 32 times ``acq_len``, each of which halves the
+proportional gain and quarters the integral gain, so the damping stays the
+same while the jitter drops. During the first half of acquisition the
+integrator holds, so the loop pulls in the phase before it learns the
+frequency. Without that hold, the initial phase
+error of up to two bits is integrated into a frequency error that the
+tracking gains remove only slowly. The lower clamp of ``T`` bounds the phase
+correction in every clock, so no clock needs a fifth instant, also in SRTR
+mode at 1.15 G columns per second, where the headroom is only 0.17 of a sample
+per clock.
+
+The detector gain on the 2T preamble is about ten times its gain on random
+data, so the acquisition shifts are chosen for the preamble and the
+tracking shifts for data. The reset values (``kp`` 7 and ``ki`` 7 in
+acquisition, ``kp`` 6 and ``ki`` 7 in tracking, 96 clocks of acquisition)
+pull in a 0.1% frequency offset within the first tracking gear.
+
+Sync-mark search
+~~~~~~~~~~~~~~~~
+
+The search looks at the slicer bits ``b[k] = (y0[k] >= 0)`` of reader 0, with
+``b[k] = 0`` for ``k < 0``. For each recovered sample ``k`` it forms a 16-bit
+word ``W``, bit 15 oldest:
+
+.. code-block:: text
+
+   conventional, dual:  W = b[k-15], b[k-14], ..., b[k]
+   SRTR:                W = b[k-30], b[k-28], ..., b[k]
+
+In SRTR mode the mark bits of track 0 sit on every second recovered sample,
+so the word takes every second bit. The mark matches at ``k`` when
+``popcount((W xor sync_pattern) and sync_mask) <= sync_tol`` and the
+instant's sector sample ``n`` lies in the window
+``sync_win_start <= n < sync_win_start + sync_win_len``. Every sample
+position of every clock is tested, so a mark that straddles two clocks is
+found. The first match ``ks`` ends the search.
+
+If no sample in the window matches, the sector gets ``SYNC_MISS``. The window
+has closed once every instant of a clock has ``n >= sync_win_start +
+sync_win_len``. ``sync_o`` pulses once per sector that has a slot, with
+``sync_found_o``, when the mark is found, or without it when the window
+closes or the extent ends, whichever comes first.
+``sync_win_start`` must be at least 64.
+
+Columns and beats
+~~~~~~~~~~~~~~~~~
+
+The mark gives the first recovered sample of column 0:
+``k0 = ks + 1`` in conventional and dual-reader mode and ``k0 = ks + 2`` in
+SRTR mode (the odd sample after the last mark bit belongs to column -1).
+Column ``c`` is built for ``c = -8`` to ``length - 1``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - ``lane0``
+     - ``lane1``
+     - ``erase``
+   * - Conventional
+     - ``y0[k0 + c]``
+     - 0
+     - ``f0[k0 + c]``
+   * - SRTR
+     - ``y0[k0 + 2c]``
+     - ``y0[k0 + 2c + 1]``
+     - ``f0[k0 + 2c] or f0[k0 + 2c + 1]``
+   * - Dual-reader
+     - ``y0[k0 + c]``
+     - ``y1[k0 + c]``
+     - ``f0[k0 + c] or f1[k0 + c]``
+
+A sample with a negative index is 0 with its flag clear. Columns -8 to -1 are
+the end of the mark and serve as FIR history.
+
+A sector with data columns gives these ``fe_beat_t`` beats, in order and at
+most one per clock:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Columns
+     - Flags
+     - ``ncol``
+   * - History 0
+     - -8 to -5
+     - ``hist``
+     - 4
+   * - History 1
+     - -4 to -1
+     - ``hist``
+     - 4
+   * - Data ``j``
+     - ``4j`` to ``4j + 3``
+     - ``sos`` on ``j = 0``, ``eos`` on the last
+     - 4, or fewer on the last
+
+Element ``i`` of ``col`` holds column ``4j + i``. Unused elements are zero.
+``tag``, ``has_slot`` and ``slot`` are set on every beat, and ``status`` is
+zero except on the ``eos`` beat. If the last data beat holds four columns it
+carries ``eos`` itself. Only a truncated sector can end with an ``eos`` beat
+of ``ncol`` 0, when the truncation comes right after a full beat. The history
+beats are sent only once column 0 exists, so a sector that ends before
+column 0 sends no history.
+
+A sector without data columns gives one beat with ``empty``, ``sos`` and
+``eos`` set, ``ncol`` 0, no column data, and its ``tag``, ``status``,
+``has_slot`` and ``slot``. That covers a sync miss, a sector without a slot,
+a sector truncated before column 0 and a retired descriptor.
+
+For a sector with a slot, ``erase_inc_o`` pulses with every data beat that
+has erased columns, and ``erase_cols_o`` gives their number (history columns
+do not count).
+
+Sector end
+~~~~~~~~~~
+
+The sector's extent ends at a clock ``qe``:
+
+- With the mark found, ``qe`` is the clock of the last sample of column
+  ``length - 1``, which is ``ks + length`` in conventional and dual-reader
+  mode and ``ks + 2 * length + 1`` in SRTR mode.
+- With the mark missed, the sector occupies its nominal extent, and
+  ``qe = max(ceil(max(Nend, Wend) / 4) - 1, qv)`` with
+  ``Nend = floor((preamble_len + 16 + length) * spc * nco_step / 2^22)``
+  and ``Wend = sync_win_start + sync_win_len``.
+
+``sec_end_o`` is high in the clock that is 20 clocks after sector clock
+``qe``, so the next sector can start 21 clocks after it. Note that ``qe`` of a
+missed sector follows from the formula alone and not from the clock in which
+the window was seen to close. Those 84 ADC samples
+fall at the start of the next sector's preamble on the media, so the preamble
+and the sync window must allow for them. Recovered samples after the last
+sample of column ``length - 1`` belong to no sector.
+
+Status bits from the sequencer (``sec_status_i``, for example ``NO_SLOT``) go
+into the sector's closing beat. The front end adds ``SYNC_MISS`` when the
+window closed without a mark and ``TRUNCATED`` when the sector was aborted.
+
+A sector without a slot runs exactly like one with a slot, so that its extent
+is right, but it sends only its empty beat when it ends, with no counter
+pulses.
+
+Abort
+~~~~~
+
+``sec_abort_i`` in sector clock ``qa`` means that no sample of clock ``qa`` or
+later belongs to the sector. The NCO makes no instant in those clocks. The
+outcome depends on how far the sector got:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sector state at ``qa``
+     - Outcome
+   * - Context never valid
+     - No beat. The sequencer reports the sector through the retire port.
+   * - Before column 0 is complete
+     - Empty beat with ``TRUNCATED`` (and ``SYNC_MISS`` if the window had
+       already closed)
+   * - Inside the data
+     - Beats up to the last complete column, ``eos`` with ``TRUNCATED``
+   * - After ``qe``
+     - The sector's beats and status are those of a normal end
+
+An aborted sector never asserts ``sec_end_o`` after the clock of
+``sec_abort_i``, also when its extent ended before the abort and
+``sec_end_o`` was still on its way. The abort is then the sector's only end.
+A ``sec_end_o`` in the clock of ``sec_abort_i`` belongs to a sector whose
+extent ended before the gate fell, and the sequencer should take it as a
+normal end. The next ``sec_start_i`` may come in any clock after
+``sec_abort_i``. That sector's run waits until 16 clocks after the abort (see
+`Sector timeline`_), so that the aborted sector's clocks have left the
+pipeline before the next sector's clocks enter it.
+
+Retired descriptors
+~~~~~~~~~~~~~~~~~~~
+
+A descriptor without a sector on the media comes in on ``retire_valid_i``
+with ``retire_tag_i`` and ``retire_status_i``. It is taken in a clock in
+which ``retire_ready_o`` is high, and it leaves as one empty beat with
+``has_slot`` clear, in order with the sectors. ``retire_ready_o`` is high
+while no sector is running and no retired descriptor is still waiting to
+leave. A started sector that still waits for its context does not run yet,
+so a retire is taken then too. A retire waits in a one-entry buffer until
+every sector that had run before it has sent its closing beat, and it leaves
+in the next clock in which no beat of those sectors is sent, before any beat
+of a later sector.
+A retire taken in the clock in which a sector's context becomes valid leaves
+before that sector's beats.
+
+Loop slips
+~~~~~~~~~~
+
+A loop slip is a run of ``slip_len`` clocks in which the timing error stays
+large. For every unfrozen clock ``q`` with ``q - qv >= acq_len`` up to ``qe``
+(or ``qa - 1``), a run counter counts up when ``|E(q)| > 4 * slip_thresh``
+and is cleared otherwise. When it reaches ``slip_len``, one slip is counted
+and the counter is cleared. Frozen clocks leave it as it is, and
+``slip_len`` = 0 turns slip detection off. For a sector with a slot every slip
+pulses ``slip_o`` with ``slip_slot_o``.
+
+Registers
+~~~~~~~~~
+
+The front end uses the fields of ``srdc_pkg::fe_cfg_t``, latched per sector.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``bl_shift``
+     - 4
+     - Baseline loop gain shift, 0 holds the loop
+   * - ``gain_shift``
+     - 4
+     - Gain loop gain shift, 0 holds the loop
+   * - ``gain_init``
+     - 8
+     - Gain at the run start, LSB = 1/64
+   * - ``asym``
+     - 8, signed
+     - MR asymmetry coefficient, LSB = 2^-14 per sample LSB
+   * - ``ta_thresh``
+     - 8
+     - Thermal-asperity threshold on the mean sample
+   * - ``ta_shift``
+     - 4
+     - Thermal-asperity low-pass shift
+   * - ``guard``
+     - 8
+     - Erasure extension in samples
+   * - ``nco_step``
+     - 24
+     - Nominal ADC samples per recovered sample, LSB = 2^-22
+   * - ``acq_kp_shift``, ``acq_ki_shift``
+     - 4, 4
+     - Timing loop shifts during acquisition
+   * - ``trk_kp_shift``, ``trk_ki_shift``
+     - 4, 4
+     - Timing loop shifts during tracking
+   * - ``acq_len``
+     - 16
+     - Acquisition length in clocks from the run start
+   * - ``preamble_len``
+     - 16
+     - Preamble columns, used for the nominal extent
+   * - ``sync_pattern``, ``sync_mask``
+     - 16, 16
+     - Mark pattern (bit 15 first) and the bits compared
+   * - ``sync_tol``
+     - 4
+     - Mismatches allowed
+   * - ``sync_win_start``, ``sync_win_len``
+     - 16, 16
+     - Sync window in sector samples, start at least 64
+   * - ``r1_phase``
+     - 8
+     - Reader 1 delay, LSB = 1/256 sample
+   * - ``slip_thresh``, ``slip_len``
+     - 8, 8
+     - Loop-slip threshold and run length in clocks
+
+Ports
+~~~~~
+
+``srdc_frontend`` holds the two ingress units and timing recovery.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 14 56
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - 1, 1
+     - Clock and asynchronous active-low reset
+   * - ``flush_i``
+     - in
+     - 1
+     - Datapath reset, clears every sector in flight
+   * - ``afe_r0_i``, ``afe_r1_i``
+     - in
+     - 4 x 8 signed
+     - AFE samples, element 0 earliest
+   * - ``sec_start_i``
+     - in
+     - 1
+     - Pulse, a sector begins with sample 0 of this clock
+   * - ``sec_ctx_valid_i``
+     - in
+     - 1
+     - Level, the sector's context is valid
+   * - ``sec_ctx_i``
+     - in
+     - ``ctx_t``
+     - The sector's context, also for a sector without a slot
+   * - ``sec_has_slot_i``, ``sec_slot_i``, ``sec_tag_i``, ``sec_status_i``
+     - in
+     - 1, 3, 16, 8
+     - Valid with ``sec_ctx_valid_i``
+   * - ``sec_abort_i``
+     - in
+     - 1
+     - Pulse, the read gate fell
+   * - ``sec_end_o``
+     - out
+     - 1
+     - Pulse, the sector's extent ended 20 clocks ago
+   * - ``retire_valid_i``, ``retire_ready_o``
+     - in, out
+     - 1, 1
+     - Retired descriptor handshake
+   * - ``retire_tag_i``, ``retire_status_i``
+     - in
+     - 16, 8
+     - Tag and status of the retired descriptor
+   * - ``fe_valid_o``, ``fe_beat_o``
+     - out
+     - 1, ``fe_beat_t``
+     - Beats to the equalizer and the offset estimator, no backpressure
+   * - ``freeze_o``
+     - out
+     - 1
+     - Ingress loops held
+   * - ``erase_inc_o``, ``erase_slot_o``, ``erase_cols_o``
+     - out
+     - 1, 3, 3
+     - Erased data columns of a beat
+   * - ``slip_o``, ``slip_slot_o``
+     - out
+     - 1, 3
+     - One loop slip
+   * - ``sync_o``, ``sync_found_o``, ``sync_slot_o``
+     - out
+     - 1, 1, 3
+     - Sync result of a sector
+
+All outputs come from flops. While ``rst_ni`` is low, ``retire_ready_o``,
+``fe_valid_o`` and every pulse output are low. ``flush_i`` clears every
+sector in flight, and from the clock after it no beat or pulse of those
+sectors is sent and ``retire_ready_o`` is low for that clock. The front end
+then waits for the next ``sec_start_i``, which may come in the first clock
+after the flush or after ``rst_ni`` rises.
 
 Detection arithmetic
 --------------------
@@ -388,3 +1833,339 @@ ML path and
          column is erased
 
 ``LLR_SHIFT`` is the register value latched for the sector.
+
+Head-offset estimator
+---------------------
+
+The head-offset estimator is specified here but not yet built.
+
+The estimator picks the bank (target and equalizer pair) of every segment
+after the first from the head offset it sees in the lane samples. It works
+ahead of the equalizer, on each data column once, and decides once per
+256-column window. In dual-reader mode both readers move together, so the
+energies of the two lanes stay nearly equal at every offset and their ratio
+carries no usable information. What does change is how much of the other
+detected track each reader picks up. As the head moves towards track 1,
+reader 0 sees more of track 1 and reader 1 sees less of track 0. We measure
+those two cross-track amplitudes by correlating each lane with slicer
+decisions of the other track, after removing everything else we can decide,
+and compare them through a threshold table without dividing.
+
+Integers are two's complement and every quantity below is exact. Columns
+are numbered as in `Media format and modes`_, from 0 at the first data
+column of a sector of ``L`` columns.
+
+Windows
+~~~~~~~
+
+Window ``w`` holds the columns ``256w`` to ``256w + 255``, so windows are
+aligned to the first data column and window ``4s + 3`` ends on the last body
+column of segment ``s``. A window that the sector's end cuts short makes no
+decision.
+
+Column arithmetic
+~~~~~~~~~~~~~~~~~
+
+``x0[n]`` and ``x1[n]`` are the lane samples of column ``n`` (r0 and r1 in
+dual-reader mode) for ``0 <= n < L`` and zero outside that range. Each
+column gives a slicer decision for both detected tracks from a 3-tap filter
+over both lanes:
+
+.. code-block:: text
+
+   z_t[n] = sum over l = 0..1, k = -1..1 of D[t][l][k] * x_l[n + k]
+   d_t[n] = +1 if z_t[n] >= 0 else -1       (0 <= n < L)
+   d_t[n] = 0                               (n < 0 or n >= L)
+
+Lane ``l`` then removes its own track ``l`` and the side terms of the cross
+track ``u = 1 - l``, decides the outer track on its far side (track -1 for
+lane 0, track 2 for lane 1) from what is left, removes that too, and
+correlates the rest with the cross-track decision:
+
+.. code-block:: text
+
+   e_l[n] = x_l[n] - OWN_C * d_l[n] - OWN_S * (d_l[n-1] + d_l[n+1])
+   f_l[n] = e_l[n] - XS_l * (d_u[n-1] + d_u[n+1])
+   o_l[n] = +1 if f_l[n] - XC_l * d_u[n] >= 0 else -1
+   p_l[n] = (f_l[n] - OC_l * o_l[n]) * d_u[n]
+
+The weights of each lane are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lane
+     - Cross track ``u``
+     - ``XC_l``
+     - ``XS_l``
+     - ``OC_l``
+     - Sum
+   * - 0
+     - 1
+     - ``NEAR_C``
+     - ``NEAR_S``
+     - ``FAR_C``
+     - ``N`` (rises with offset)
+   * - 1
+     - 0
+     - ``FAR_C``
+     - ``FAR_S``
+     - ``NEAR_C``
+     - ``F`` (falls with offset)
+
+The same near and far weights serve both lanes because the geometry is
+symmetric. Reader 0 sees track 1 at ``Ty - offset`` and track -1 at
+``Ty + offset``, while reader 1 sees track 2 at ``Ty - offset`` and track 0
+at ``Ty + offset``. The weights are fixed for the table copy and do not
+follow the bin. We tried weights chosen by the bin in force, and they pull
+the estimate towards the current bin, so steps settle too slowly.
+
+Note that ``p_l[n]`` needs ``d[n+1]``, which needs ``x[n+2]``, so the
+products of a column are complete two columns after it.
+
+Window sums and boxcar
+~~~~~~~~~~~~~~~~~~~~~~
+
+Window ``w`` gives ``N_w``, the sum of ``p_0[n]`` over its 256 columns, and
+``F_w``, the same sum of ``p_1[n]``. The estimator decides on the sums over
+the last eight windows:
+
+.. code-block:: text
+
+   BN_w = N_(w-7) + ... + N_w
+   BF_w = F_(w-7) + ... + F_w
+
+Windows before the sector's first window, and windows that make no decision
+because of an erasure, count as zero. With 8-bit samples and 8-bit signed
+weights, ``|p| <= 896``, so ``N_w`` and ``F_w`` fit in 19 bits and ``BN``
+and ``BF`` in 22 bits. No sum is ever saturated.
+
+Bin decision
+~~~~~~~~~~~~
+
+The bin in force ``c`` starts each sector at the descriptor's ``bank_init``.
+Window ``w`` makes a decision when all of these hold:
+
+- the sector is in dual-reader mode,
+- the window is complete,
+- no column from ``256w - 2`` to ``256w + 257`` is erased,
+- ``BN_w > 0`` and ``BF_w > 0``.
+
+The estimator compares ``R = BN_w * 4096`` against thresholds times
+``BF_w``, which is the ratio ``BN / BF`` against thresholds in Q4.12 without
+a divide. It keeps ``c`` when
+
+.. code-block:: text
+
+   (c = 0  or R >= max(LOWER_c - HYST, 0) * BF_w)  and
+   (c = 15 or R <  (UPPER_c + HYST) * BF_w)
+
+and otherwise moves to
+
+.. code-block:: text
+
+   c = number of b in 1..15 with R >= LOWER_b * BF_w
+
+The count is defined for any table contents. A table designed as below has
+``LOWER_b`` rising with ``b`` and ``UPPER_b = LOWER_(b+1)``, and then the
+count is the bin whose thresholds bracket the ratio. ``LOWER_0`` and
+``UPPER_15`` are never used. The products need 40-bit signed compares.
+
+As an example, take the table of the design offset below (``HYST`` = 54),
+``BF_w`` = 150,000 and ``c`` = 4. With ``BN_w`` = 180,000 the ratio is 1.2
+(4915 in Q4.12). That is below ``LOWER_4 - HYST`` = 4981, so the bin moves,
+and since only ``LOWER_1`` to ``LOWER_3`` lie at or below 4915 the new bin
+is 3. With ``BN_w`` = 183,750 the ratio is 5017.6, which still clears 4981,
+so bin 4 stays in force although the count alone would give 3.
+
+Bank of the next segment
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``bank_auto`` set, the bank of segment ``s + 1`` is the bin in force
+after the decision of window ``4s + 3``, the window that ends on segment
+``s``'s last body column. If that window makes no decision, the bin in
+force is the one left by the latest window that did. With ``bank_auto``
+clear the estimator still runs and reports, but every segment uses
+``bank_init``.
+
+The decision of window ``w`` can be made once column ``256w + 257`` has
+arrived. The bin in force must change no later than 24 clocks after the
+beat that carries that column, because the equalizer waits for the bank of
+segment ``s + 1`` after it has equalized segment ``s``'s tail. The elastic
+buffer has to cover this wait plus the bank load. A schedule that fits is
+to test the current bin first and to stream ``LOWER_1`` to ``LOWER_15``
+through one pipelined multiplier only when the bin has to move.
+
+Modes and sector start
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every sector starts with ``c = bank_init`` and an empty boxcar. Nothing
+carries over from the sector before, so software that wants continuity sets
+``bank_init`` from the previous sector's ``FINAL_BIN``.
+
+In conventional mode and in SRTR mode no window makes a decision, and every
+segment uses ``bank_init``. For SRTR we have not found an estimator that
+meets the tracking target (see `Measured tracking`_). The slicer decisions
+of a reader centred between two staggered tracks are wrong for 10% to 20% of
+bits, and the even and odd sample energies differ by only 4% across the
+whole offset range.
+
+Table words
+~~~~~~~~~~~
+
+The estimator words sit in the threshold-table window of the register map
+and belong to the same table copy as the thresholds, so they swap with the
+bank table at a sector start. The estimator reads the copy named in the
+sector's context.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 18 56
+
+   * - Address
+     - Name
+     - Contents
+   * - 0x3000 + b * 8
+     - ``LOWER_b``
+     - Bits 15:0, unsigned Q4.12 (4096 is a ratio of 1). Bits 31:16 are
+       stored and ignored.
+   * - 0x3004 + b * 8
+     - ``UPPER_b``
+     - As ``LOWER_b``
+   * - 0x3080
+     - ``HYST``
+     - Bits 15:0, unsigned Q4.12
+   * - 0x3084 + (2t + l) * 4
+     - ``DEC_t_l``
+     - ``D[t][l][-1]`` in bits 4:0, ``D[t][l][0]`` in bits 12:8,
+       ``D[t][l][1]`` in bits 20:16, 5-bit signed each
+   * - 0x3094
+     - ``OWN``
+     - ``OWN_C`` in bits 7:0 and ``OWN_S`` in bits 15:8, 8-bit signed
+   * - 0x3098
+     - ``CROSS``
+     - ``NEAR_C`` in bits 7:0, ``NEAR_S`` in bits 15:8, ``FAR_C`` in bits
+       23:16 and ``FAR_S`` in bits 31:24, 8-bit signed
+
+The words at 0x3084 to 0x3098 are new. On the table read port they are
+``thr_addr`` 33 to 38, and addresses 0x309C to 0x30FC stay unmapped.
+
+These are the words designed for the plant of the testbench, at 18 dB and
+the 16 bank offsets from -0.2 nm to 2.7 nm:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Word
+     - Value
+   * - ``D[0][0]``, ``D[0][1]``
+     - -3, 15, -3 and 1, -5, 1
+   * - ``D[1][0]``, ``D[1][1]``
+     - 1, -3, 1 and -3, 15, -3
+   * - ``OWN_C``, ``OWN_S``
+     - 47, 11
+   * - ``NEAR_C``, ``NEAR_S``, ``FAR_C``, ``FAR_S``
+     - 22, 5, 16, 4
+   * - ``LOWER_1`` to ``LOWER_15``
+     - 4505, 4675, 4851, 5035, 5225, 5423, 5629, 5843, 6065, 6296, 6536,
+       6786, 7045, 7315, 7595
+   * - ``HYST``
+     - 54
+
+Per-sector report
+~~~~~~~~~~~~~~~~~
+
+Every window that makes a decision reports the bin in force after it to the
+sequencer, whether the bin moved or not. The sector's status record then
+holds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Meaning
+   * - ``HIST``
+     - Count of deciding windows per bin in force, saturating at 255
+   * - ``FINAL_BIN``
+     - Bin in force after the sector's last deciding window
+   * - ``BIN_VALID``
+     - At least one window of the sector made a decision
+
+A sector with no deciding window (conventional, SRTR, shorter than 256
+columns or erased throughout) has ``BIN_VALID`` clear and an empty
+histogram.
+
+Table design
+~~~~~~~~~~~~
+
+The words are designed offline from the plant, the same way as the bank
+table. The decision filters are least-squares estimates of each track's bit
+from the three columns of both lanes at 1.25 nm, scaled so that the largest
+tap is 15. The weights are least-squares pulse amplitudes at 1.25 nm in ADC
+steps, the centre tap and the tap of each along-track neighbour. For the
+thresholds we run the estimator at 32 offsets from -0.3 nm to 2.8 nm, fit a
+quadratic to the log of ``sum N / sum F`` against offset, and evaluate it
+halfway between neighbouring bank offsets. ``HYST`` is a quarter of the
+median threshold step. Halving or doubling it costs about one point of
+settle rate on average, and no hysteresis at all costs about four.
+
+Measured tracking
+~~~~~~~~~~~~~~~~~
+
+The script ``dv/model/offset_study.py`` measures the offset-tracking target
+with the float plant: 200 steps to offsets drawn uniformly between 0 and
+2.5 nm, each held for 4,096 columns, at 18 dB. A step counts as settled when
+the bin in force is within one bin of the bank offset nearest the truth
+after the window that ends on column 2,047 of the step and after every
+later window of the step. The estimator runs from the step before (bin and
+boxcar carried over), or, with ``--sectors``, restarts at each step with
+``bank_init`` set to the previous final bin.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 40 24 24
+
+   * - Mode
+     - Estimator
+     - Settled
+     - Within one bin at 2,048
+   * - Dual
+     - Lane energy ratio
+     - 0.015
+     - 0.065
+   * - Dual
+     - Sum and difference energy ratio
+     - 0.015
+     - 0.110
+   * - Dual
+     - Cross-track, own track removed only
+     - 0.745
+     - 0.915
+   * - Dual
+     - Cross-track, outer track cancelled (this specification)
+     - 0.985
+     - 0.990
+   * - Dual, ``--sectors``
+     - Cross-track, outer track cancelled
+     - 0.980
+     - 0.985
+   * - SRTR
+     - Even and odd energy ratio
+     - 0.055
+     - 0.535
+   * - SRTR
+     - Own track, cross track removed
+     - 0.060
+     - 0.405
+
+The target is 0.95. Dual-reader mode meets it on the script's seed, but the
+margin is small. Over five other seeds the settled rate ranges from 0.935
+to 0.985, and the hysteresis was chosen on four of the six seeds. SRTR
+misses it by far.
+
+The lanes in this study are the plant sampled at the ideal instants and
+quantized by the ADC. Timing recovery, the ingress loops, frequency offset,
+erasures and the fixed-point front end are not in the loop, so the figure
+on the RTL is expected to be somewhat lower.

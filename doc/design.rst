@@ -1,0 +1,120 @@
+Suevite-RDC design
+==================
+
+Suevite-RDC turns two streams of AFE samples into hard decisions and 6-bit
+LLRs for one or two tracks. The whole block runs on one 600 MHz clock, the ADC
+sample clock divided by four, so each reader delivers four samples on every
+clock. Nothing upstream of the output FIFO can wait, because the converter is
+free running. Every unit is therefore scheduled to keep up with the highest
+input rate, and the output FIFO is the only place where the decoder's
+backpressure is absorbed.
+
+Block diagram
+-------------
+
+.. code-block:: text
+
+   afe_r0 -> ingress --+                                  +-> engine 0 -> sova 0 --+
+   afe_r1 -> ingress --+-> timing -> elastic -> eq2d -> dispatch  ...              +-> reassembly -> out FIFO -> AXI4-Stream
+                          recovery   buffer    (FIR)      +-> engine 3 -> sova 3 --+
+   read gate, descriptors -> sequencer <-> regs (APB4, bank tables, status FIFO, irq)
+
+The sequencer pairs every sector on the media with one descriptor and gives
+it one of eight context slots. The slot number travels with the data, and
+every unit looks up the sector's mode and settings by slot, so modes can
+change between back-to-back sectors without a gap.
+
+Front end
+---------
+
+Each reader has an ingress unit with a baseline loop, a gain loop and a
+quadratic MR asymmetry correction. Saturated samples and thermal asperities
+set per-sample erasure flags, and while a reader that the sector uses is
+flagged every loop in the block holds. Timing recovery runs one NCO and one
+second-order loop for both readers and interpolates each reader with a cubic
+Farrow filter. It finds the sync mark, then assembles columns into beats of
+four columns numbered from the sector's first data column. The exact
+arithmetic is in the interface specification.
+
+Equalizer and banks
+-------------------
+
+The equalizer cuts each sector into segments of 1,024 body columns and
+equalizes every segment as a stream of its own: a 64-column warm-up, the body
+and a tail of up to 64 columns. Each stream uses a single bank for all its
+columns, so the 128 overlap columns between two segments are read twice,
+once with each neighbour's bank. That costs 1,152 equalized columns per 1,024
+arriving, which is 3.75 of the equalizer's four columns per clock at the
+highest dual-reader rate. The elastic buffer in front of the equalizer holds
+the columns that are read twice. When a segment starts, the bank's targets and
+predictor taps are sent to the engine with the segment header, so a later
+table swap never reaches a segment in flight.
+
+Joint detector
+--------------
+
+Each segment goes to the engine with the fewest unread columns. An engine
+runs one trellis step per clock over 16 states (the last two columns of both
+tracks), with four branches per state. The branch metric of each track is the
+squared, noise-predicted residual, and the predictor uses the noise values
+stored with each survivor path. Two loops would not close in one clock at
+600 MHz, so we cut them. Branch-metric candidates are prepared one step ahead
+for each of the four possible survivors of the source state, and the decision
+just made picks one with a 4:1 mux. The lag-two noise is stored already
+multiplied by its tap, so the clock between a decision and its use holds only
+a subtract, a 7-bit saturation and a table lookup for the square. Path
+metrics are 16 bits and wrap, and two metrics are compared by the sign of
+their difference.
+
+Four engines at 1,024 useful steps out of 1,152 give 3.56 columns per clock
+against the 3.34 needed in dual-reader mode at 2.0 G columns per second with
+0.1% frequency offset.
+
+Soft output and reassembly
+--------------------------
+
+The ACS writes the survivor choice, the runner-up choice and the metric
+difference of every state into four single-port survivor banks of 64 steps.
+The bank comes from a running block count that carries on across segments,
+and every block takes a full 64-step slot even when it is partial, so the ACS
+and the two traceback units never meet on a bank. A traceback first walks the
+following block to reach the maximum-likelihood path, then decodes its own
+block. Up to sixteen competitor tracers start from the runner-up branches on
+that path and walk back in lockstep, and a column's reliability is the
+smallest metric difference among competitors whose bit differs there.
+
+The reassembly follows a dispatch-order FIFO, reads each engine's output
+buffer in order and pushes beats into the output FIFO. A full FIFO drops the
+rest of the sector but keeps a reserved entry for its closing beat, so every
+sector still ends with exactly one ``TLAST``.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Count
+     - Words x bits
+     - Wrapper
+   * - Engine input buffer
+     - 4
+     - 288 beats of four columns
+     - ``srdc_ram_1r1w``
+   * - Survivor bank
+     - 16
+     - 64 x 256
+     - ``srdc_ram_1p``
+   * - Engine output buffer
+     - 4
+     - 256 x 64
+     - ``srdc_ram_1r1w``
+   * - Output FIFO
+     - 1
+     - 264 beats
+     - ``srdc_ram_1r1w``
+   * - Bank table, active and shadow
+     - 1
+     - 1,024 x 32
+     - ``srdc_ram_1p``

@@ -1,0 +1,152 @@
+Design review
+=============
+
+The plan was reviewed before design work started, by reviewers who got only
+the requirements and the plan and worked concrete cases through it. A second
+set of cases was raised later against the same plan. Every case that held is
+listed here with its fix and the test or run that covers it. A test named
+here runs in ``make test`` unless the row says otherwise. "Not built yet"
+means the part is not in the design yet, and the case is in the test plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - A bank switch at a segment boundary made one segment's tail and the
+       next segment's warm-up use two different targets.
+     - Serious
+     - Each segment is equalized and detected with its own bank, warm-up and
+       tail included. The overlap columns are equalized twice.
+     - Not built yet, because a bank change inside a sector needs the offset estimator. The per-segment streams and the ``SetFixedInStream`` assertion run in every equalizer test (``dv/eq``), and ``rate`` and ``banks`` change the bank on every sector.
+   * - DR-2
+     - A table swap taken at one sector's start changed the targets of an
+       earlier sector still being detected.
+     - Serious
+     - Each sector keeps its table copy index. Targets and predictor taps go
+       to the engine by value at segment start. The old copy becomes writable
+       only when no slot refers to it, and shadow writes are refused with
+       PSLVERR until then.
+     - Top level ``swap_every``, sequencer tests ``swap`` and ``tables``
+   * - DR-3
+     - A sector ending inside a segment's tail left the engine waiting for
+       columns that never come.
+     - Serious
+     - The tail is cut at the sector's end and the segment is traced back
+       from its best state at the last step.
+     - Top level ``lengths`` and ``gate_fall``, detector ``det_edges``, engine ``short``, soft output ``short``
+   * - DR-4
+     - After a missed sync mark the next search started inside the missed
+       sector's data, and a late descriptor shifted every later pairing.
+     - Serious
+     - Sync windows open at a fixed offset from the sector start, a missed
+       sector keeps its nominal extent, and sectors pair with descriptors
+       strictly one to one.
+     - Top level ``sync_miss`` and ``no_desc``, sequencer ``late``, timing ``sync_miss``
+   * - DR-5
+     - With the output stalled, the FIFO dropped a sector's last column and
+       its ``TLAST``, so packets merged and the slot leaked.
+     - Serious
+     - After the first drop the rest of the sector is dropped and a reserved
+       FIFO entry per slot carries a closing beat with ``OVERFLOW``.
+     - Top level ``ready_hold``, detector ``stalls``, ``stall_short`` and ``reserve``
+   * - DR-6
+     - Survivor banks chosen per segment collided with the previous
+       segment's last traceback.
+     - Serious
+     - The bank comes from a running block count per engine that carries on
+       across segments and sectors.
+     - ``OneAgentPerBank`` and ``AcsAvoids*`` assertions in every soft-output test, soft output ``full``, top level ``back_to_back``
+   * - DR-7
+     - A fixed beat delay in the equalizer held a sector's last beats until
+       the next sector's data pushed them out.
+     - Serious
+     - The equalizer is gated by the bank decision, not by a beat count, and
+       FIR inputs past the sector's end are zero.
+     - Top level ``smoke`` and ``gate_fall``, equalizer ``edges``
+   * - DR-8
+     - In conventional mode unreachable states fell behind and, after a
+       metric wrap, compared as best.
+     - Serious
+     - A predecessor mask, initialisation of the four real states, and best
+       state and runner-up chosen among them.
+     - Engine ``conv_wrap`` with the ``ConvNoMaskedWinner`` and ``MetricSpreadInRange`` assertions, top level ``smoke_conv``
+   * - DR-9
+     - Round-robin dispatch of 1,100-column sectors gave all long segments
+       to two engines, which overran.
+     - Serious
+     - Each segment goes to the engine with the fewest unread columns, and a
+       dispatch-order FIFO keeps the output order.
+     - Detector ``det_dr9``, top level ``short_sectors``
+   * - DR-10
+     - The noise-prediction candidate stage did not fit in one clock.
+     - Serious
+     - The lag-two noise is stored already multiplied, and the residual is
+       saturated to 7 bits and squared by a constant table.
+     - ``make synth`` timing of the engine, and ``make fxloss`` for the residual width
+   * - DR-11
+     - A sector without columns never reached the output.
+     - Minor
+     - A dispatch-order record for every empty sector gives one null beat
+       with ``TLAST``.
+     - Top level ``sync_miss``, detector ``det_short`` and ``short``
+   * - DR-12
+     - Four context slots were too few for short sectors.
+     - Minor
+     - Eight slots, a stated shortest sector, and a ``NO_SLOT`` packet when
+       none is free.
+     - Sequencer ``min_sector`` and ``no_slot``, top level ``min_sectors``
+   * - DR-13
+     - In SRTR mode at the highest rate, acquisition could ask for a fifth
+       sample in one clock.
+     - Minor
+     - The phase correction per clock is clamped.
+     - Timing ``srtr`` (the clamp engages at the strongest acquisition gain), top level ``smoke_srtr``
+   * - DR-14
+     - An asperity on a reader that the sector does not use froze every
+       loop.
+     - Minor
+     - Erasure flags of unused readers are ignored.
+     - Timing ``asperity``, top level ``asperity``
+   * - DR-15
+     - A datapath reset lost track of the sectors it flushed.
+     - Minor
+     - A ``FLUSHED`` status record for each of them.
+     - Sequencer ``dp_reset``, ``dp_reset_idle`` and ``dp_reset_slots``, detector ``flush_*`` and ``det_flush``, top level ``dp_reset``
+   * - DR-16
+     - The lag-two predictor tap at a bank boundary was ambiguous.
+     - Minor
+     - Resolved by DR-1, since a segment has one bank.
+     - No test of its own
+   * - R2-1
+     - A read gate held a few clocks past a read's last sector started a
+       phantom sector, which took the next read's descriptor.
+     - Serious
+     - The descriptor carries a ``last`` bit. After that sector ends no
+       sector starts until the gate falls and rises again.
+     - Sequencer ``past_last``
+   * - R2-2
+     - Descriptors left over from an abandoned read paired with the next
+       read, so its data left under the wrong tag.
+     - Serious
+     - When a read is abandoned, every remaining descriptor of it, queued or
+       still to come, is retired as an empty packet with ``ABANDONED``.
+     - Sequencer ``abandon`` and ``dp_reset_idle``
+   * - R2-3
+     - In dual-reader mode the r0 to r1 energy ratio does not move with head
+       offset, because both readers move together.
+     - Serious
+     - The estimator correlates each reader with slicer decisions of the other detected track after cancelling the outer track, and compares the two sums through the threshold table without a divide. It is specified in the head-offset estimator section of the interface specification and not built yet. It changes the plan, so it gets a review of its own before its RTL.
+     - ``make offset-study`` (float model, outside CI)
+   * - R2-4
+     - After a partial block, the next segment on the same engine overwrote
+       survivor rows that a traceback had not read yet.
+     - Serious
+     - Every block, partial ones included, takes a full 64-step slot, and a
+       segment starts only at a slot boundary.
+     - Soft output ``short`` and ``random_rows`` (partial last blocks followed at once by the next segment), engine ``back_to_back``, ``StartOnSlotBoundary`` assertion
