@@ -36,10 +36,11 @@ register port.
   status records and a software datapath reset.
 - C register header in `sw/srdc_regs.h`.
 
-The specification is `doc/interface.rst`, the design notes are
-`doc/design.rst`, and the review findings with their tests are in
-`doc/design_review.rst`. What does not work yet is listed in
-`doc/known_issues.rst`.
+The specification is `doc/interface.rst` and the design notes are
+`doc/design.rst`. The review findings with their tests are in
+`doc/design_review.rst` and the test plan is `doc/test_plan.rst`. What does
+not work yet is listed in `doc/known_issues.rst`: the head-offset estimator
+and LMS are not built, so `bank_auto` and `lms_en` have no effect.
 
 ## Running the checks
 
