@@ -1219,6 +1219,22 @@ clock gives no update to ``B`` or ``G`` of either reader. Output
 ``freeze_o`` is high 8 clocks after the AFE clock of a frozen sector clock.
 The equalizer's LMS and the offset estimator use the column erasure flags.
 
+After a thermal asperity of up to 256 full-scale samples the loops must
+relock within 512 columns. Relock is judged at the output from the hard
+decisions against the written bits. The asperity leaves a run of erased
+columns, in which erased columns with at most 15 clean columns between them
+count as one run, and we call its last column ``e``. From column ``e + 1``
+the data columns are cut into blocks of 64, and the errors of a block are
+counted on both tracks over its columns that are not erased. Every complete
+block that starts at column ``e + 513`` or later must have at most five
+errors more than the worst block of the same sector before the run (blocks
+aligned to column 0). The margin is that wide because error events come in
+bursts. The limit applies in dual-reader mode at the SNR of the top-level
+testbench (30 dB) without frequency offset, for an asperity on one or both
+readers. For example, a run that ends at column 1,512 is followed by blocks
+from column 1,513, and the blocks from column 2,025 on are held to the
+limit.
+
 NCO
 ~~~
 

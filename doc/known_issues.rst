@@ -50,8 +50,10 @@ Targets missed or not measured
        decodes at about 47% bit errors. The conventional-mode timing loop
        still slips in its first tracking gear.
    * - Asperity relock within 512 columns
-     - Not measured. The ``asperity`` tests check erasures, LLR zero and the
-       loop freeze, not the relock time.
+     - Met in ``asperity_relock`` (``make test-top``), but the relock rule is
+       checked only in dual-reader mode at 30 dB with no frequency offset,
+       and its margin of five errors per 64-column block is loose at the
+       plant's error rate, so a small leftover phase error would pass.
    * - 600 MHz on ASAP7
      - Every unit meets it alone before placement (``make synth`` per unit),
        but the whole-design synthesis did not finish in the time we gave it,

@@ -107,6 +107,14 @@ AXI4-Stream rules and the latency from a column's last sample to its beat.
      - A 256-sample full-scale asperity on reader 0 of a dual-reader sector,
        which must erase at least 200 columns, and one on the unused reader of
        a conventional sector, which must change nothing.
+   * - ``asperity_overlap``
+     - Asperities over the overlap between two segments (tail of one engine,
+       warm-up of another) and across segment edges, bit-exact, with zero
+       LLRs on every erased column.
+   * - ``asperity_relock``
+     - 64- and 256-sample asperities on one and on both readers, measuring
+       where the bit errors per 64-column block return to their level before
+       the asperity, against the relock rule of the specification.
    * - ``throughput``
      - 16 back-to-back 4 KiB sectors mixing all modes at their highest
        rates, 0.1% frequency offset, ready dropped for 10% of cycles.
@@ -132,12 +140,6 @@ These cases wait for parts that are not built yet.
      - 200 head-offset steps between 0 and 2.5 nm at 18 dB, settling within
        one bin inside 2,048 columns in at least 95% of them, with the
        decision-aided estimator of the specification.
-   * - Asperity spanning a segment overlap
-     - An asperity over the warm-up of one engine and the tail of another,
-       bit-exact, with zero LLRs on the erased columns.
-   * - Asperity relock
-     - A 256-sample full-scale asperity, with the loops relocked within 512
-       columns of its end.
    * - LMS
      - Adaptation on body columns only, frozen on erasures and when disabled,
        restarted at each sector and bank switch.

@@ -227,6 +227,203 @@ task automatic test_asperity();
   end
 endtask
 
+// Relock measure: block size, allowed distance, margin over the reference block, and the gap
+// in an erased run that still counts as one run. Error events come in bursts, so a margin below
+// five fails about one clean sector in a hundred.
+localparam int RelockBlock = 64;
+localparam int RelockColumns = 512;
+localparam int RelockMargin = 5;
+localparam int RelockGap = 16;
+
+// Dual-reader sectors decode at about 1.3% bit errors, and the blocks that follow an asperity
+// push a sector to 2.1% on some seeds. We raise the sector limit to 3% in the asperity tests.
+localparam int AsperityErrorLimit = 30000;
+
+// Output bytes of both tracks per column, for the tags entered before the run
+logic [15:0] captured[int][$];
+
+task automatic capture_columns();
+  forever begin
+    @(posedge clk);
+    if (rst_n && tvalid && tready && captured.exists(int'(tuser[15:0])))
+      for (int i = 0; i < 4; i++)
+      if (tkeep[2*i]) captured[int'(tuser[15:0])].push_back(tdata[16*i+:16]);
+  end
+endtask
+
+function automatic bit column_erased(int tag, int column);
+  return captured[tag][column][6] && captured[tag][column][14];
+endfunction
+
+function automatic asperity_t place_asperity(sector_plan sector, int column, int length,
+                                             bit [1:0] readers);
+  asperity_t asperity;
+  asperity.start_sample = 4 * sector.col_clock[column];
+  asperity.length = length;
+  asperity.readers = readers;
+  plant.asperities.push_back(asperity);
+  return asperity;
+endfunction
+
+// Every column whose samples lie well inside the asperity must leave erased. The two clocks of
+// margin cover the interpolator span and the phase of the recovered samples.
+function automatic void check_covered(sector_plan sector, asperity_t asperity, output int first,
+                                      output int last);
+  int first_clock = asperity.start_sample / 4 + 2;
+  int last_clock = (asperity.start_sample + asperity.length) / 4 - 2;
+  int missed = 0;
+  first = -1;
+  last  = -2;
+  foreach (sector.col_clock[c])
+  if (sector.col_clock[c] >= first_clock && sector.col_clock[c] <= last_clock) begin
+    if (first < 0) first = c;
+    last = c;
+  end
+  if (first < 0 || captured[sector.tag].size() <= last) begin
+    $error("tag %0d: asperity at sample %0d has no complete column in the output", sector.tag,
+           asperity.start_sample);
+    errors++;
+    return;
+  end
+  for (int c = first; c <= last; c++) missed += !column_erased(sector.tag, c);
+  if (missed != 0) begin
+    $error("tag %0d: %0d of columns %0d to %0d under the asperity are not erased", sector.tag,
+           missed, first, last);
+    errors++;
+  end
+endfunction
+
+// Asperities over the 128-column overlaps around columns 1024 and 2048, on one or both readers.
+// The erased columns fall in the tail of one engine and the warm-up of the next.
+task automatic test_asperity_overlap();
+  read_plan  read;
+  asperity_t placed[$];
+  int        owner [$];
+  int        first;
+  int        last;
+  checker_setup();
+  packet_check.bit_error_limit_ppm[ModeDual] = AsperityErrorLimit;
+  read = new_read(ModeDual, '{3200, 3200, 3200});
+  plant.write_media(reads);
+  plant.sample_media(reads);
+
+  // Centred on column 1024, all of the overlap erased
+  placed.push_back(place_asperity(read.sectors[0], 917, 256, 2'b11));
+  owner.push_back(0);
+
+  // Warm-up and tail partly erased, each reader on its own
+  placed.push_back(place_asperity(read.sectors[1], 1000, 256, 2'b10));
+  owner.push_back(1);
+  placed.push_back(place_asperity(read.sectors[1], 2030, 64, 2'b01));
+  owner.push_back(1);
+
+  // Ends inside the warm-up, and starts inside the tail of segment 1
+  placed.push_back(place_asperity(read.sectors[2], 790, 256, 2'b01));
+  owner.push_back(2);
+  placed.push_back(place_asperity(read.sectors[2], 2070, 64, 2'b11));
+  owner.push_back(2);
+
+  foreach (read.sectors[s]) captured[read.sectors[s].tag] = {};
+  fork
+    capture_columns();
+  join_none
+  run_reads();
+
+  foreach (placed[a]) begin
+    check_covered(read.sectors[owner[a]], placed[a], first, last);
+    $display("asperity_overlap: tag %0d, %0d samples, columns %0d to %0d erased",
+             read.sectors[owner[a]].tag, placed[a].length, first, last);
+  end
+endtask
+
+// Bit errors of both tracks in columns first..first+63, erased columns left out
+function automatic int block_errors(sector_plan sector, int first);
+  int count = 0;
+  for (int c = first; c < first + RelockBlock; c++) begin
+    if (column_erased(sector.tag, c)) continue;
+    count += int'(captured[sector.tag][c][7] != sector.bits[c][0]);
+    count += int'(captured[sector.tag][c][15] != sector.bits[c][1]);
+  end
+  return count;
+endfunction
+
+// Relock distance after one asperity: blocks of 64 columns counted from the first column after
+// the erased run, against the worst block of the same sector before the asperity
+function automatic void measure_relock(sector_plan sector, asperity_t asperity, int fd);
+  int first;
+  int last;
+  int erased_first;
+  int erased_last;
+  int reference = 0;
+  int worst_after = 0;
+  int relock = -1;
+  int limit;
+  check_covered(sector, asperity, first, last);
+  if (first < 0 || captured[sector.tag].size() != sector.length) begin
+    $error("tag %0d: %0d of %0d columns captured", sector.tag, captured[sector.tag].size(),
+           sector.length);
+    errors++;
+    return;
+  end
+
+  // Erased run around the asperity, bridging short gaps
+  erased_first = first;
+  erased_last  = last;
+  for (int c = first - 1; c >= 0 && c >= erased_first - RelockGap; c--)
+  if (column_erased(sector.tag, c)) erased_first = c;
+  for (int c = last + 1; c < sector.length && c <= erased_last + RelockGap; c++)
+  if (column_erased(sector.tag, c)) erased_last = c;
+
+  for (int b = 0; b + RelockBlock <= erased_first; b += RelockBlock)
+  reference = (block_errors(sector, b) > reference) ? block_errors(sector, b) : reference;
+  limit = reference + RelockMargin;
+  for (int b = 0; b + RelockBlock <= sector.length; b += RelockBlock)
+  $fwrite(fd, "tag %0d column %0d errors %0d\n", sector.tag, b, block_errors(sector, b));
+
+  // The relock column is the first block start from which every later block is within the limit
+  for (int b = erased_last + 1; b + RelockBlock <= sector.length; b += RelockBlock) begin
+    int count = block_errors(sector, b);
+    if (count > limit) relock = -1;
+    else if (relock < 0) relock = b;
+    if (b - erased_last - 1 >= RelockColumns && count > worst_after) worst_after = count;
+  end
+  $display(
+      "asperity_relock: tag %0d, %0d samples, columns %0d to %0d erased, %0d errors per block before",
+      sector.tag, asperity.length, erased_first, erased_last, reference);
+  $display(
+      "asperity_relock: tag %0d relocks at column %0d, %0d after the run, worst block from %0d on has %0d errors",
+      sector.tag, relock, relock - erased_last - 1, RelockColumns, worst_after);
+  if (relock < 0 || relock - erased_last - 1 > RelockColumns) begin
+    $error("tag %0d: no relock within %0d columns of a %0d-sample asperity", sector.tag,
+           RelockColumns, asperity.length);
+    errors++;
+  end
+endfunction
+
+// Relock after asperities of 64 and 256 samples on both readers, then on one. The asperity sits
+// past the middle of the sector so that the reference blocks outnumber the checked ones.
+task automatic test_asperity_relock();
+  read_plan        read;
+  asperity_t       placed [4];
+  int              lengths[4] = '{64, 256, 64, 256};
+  bit        [1:0] readers[4] = '{2'b11, 2'b11, 2'b10, 2'b01};
+  int              fd;
+  checker_setup();
+  packet_check.bit_error_limit_ppm[ModeDual] = AsperityErrorLimit;
+  read = new_read(ModeDual, '{4000, 4000, 4000, 4000});
+  plant.write_media(reads);
+  plant.sample_media(reads);
+  foreach (lengths[s]) placed[s] = place_asperity(read.sectors[s], 2300, lengths[s], readers[s]);
+  foreach (read.sectors[s]) captured[read.sectors[s].tag] = {};
+  fork
+    capture_columns();
+  join_none
+  run_reads();
+  fd = $fopen({out_dir, "/relock.txt"}, "w");
+  foreach (placed[s]) measure_relock(read.sectors[s], placed[s], fd);
+  $fclose(fd);
+endtask
+
 // Holds back the descriptors of a read until release_read
 function automatic void hold_read(read_plan read);
   foreach (ctrl.pending[i])
@@ -471,6 +668,8 @@ task automatic run_test();
     "late_desc": test_late_desc();
     "swap_every": test_swap_every();
     "asperity": test_asperity();
+    "asperity_overlap": test_asperity_overlap();
+    "asperity_relock": test_asperity_relock();
     "registers": test_registers();
     "hw_reset": test_hw_reset();
     "dp_reset": test_dp_reset();

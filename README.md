@@ -77,7 +77,7 @@ placement, at the slow ASAP7 corner with ideal wires.
 | Latency, last sample to LLR | at most 1,800 clocks | 1,138 clocks worst | `make test-top` |
 | Fixed-point loss at BER 1e-3, dual-reader | at most 0.3 dB | -0.07 dB (22.61 dB against 22.68 dB), on column-synchronous samples | `make fxloss` |
 | Offset tracking, one bin in 2,048 columns | 95% of 200 steps | estimator not built; float study 98.5% dual-reader (one seed), 6% SRTR | `make offset-study` |
-| Asperity relock | within 512 columns | not measured | none |
+| Asperity relock | within 512 columns | 64 to 192 columns after the erased run (dual-reader, 30 dB, 64 and 256 samples) | `make test-top` (`asperity_relock`) |
 | Clock | 600 MHz | every unit meets it alone, worst +106 ps in the engine's ACS loop; whole-design run not finished | `make synth` per unit |
 | Size | | about 1.15 M cells and 181,000 um2 with 59 macros, summed over units; each engine about 187,000 cells | `make synth` per unit |
 
