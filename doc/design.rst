@@ -50,6 +50,26 @@ the columns that are read twice. When a segment starts, the bank's targets and
 predictor taps are sent to the engine with the segment header, so a later
 table swap never reaches a segment in flight.
 
+The FIR never multiplies with a table set directly. It uses the LMS working
+copy, which is loaded from the set at a sector's first segment and at every
+bank change, and otherwise carries on from one segment to the next, overlap
+columns included. The LMS unit (``srdc_eq_lms``) follows the FIR output with
+five stages of its own: the slicer ISI of every state from the segment's
+taps, sixteen compares per column and track, the decision-feedback chain over
+the beat's four columns, the error signs, and the sums of sign products that
+make one update per coefficient. An update lands in one of sixteen slots,
+indexed by the low bits of its beat number, and is applied when the beat
+sixteen places later reaches the FIR window. We count in beats rather than
+clocks so that the result never depends on gaps in the input. At the full
+rate an update is ready about five clocks before it is needed, and an
+assertion (``UpdateArrivesInTime``) checks that no update is still in flight
+when its slot is read. Updates of a stream that is abandoned at a restart are
+dropped by a 3-bit epoch that travels with each beat.
+
+The LMS step was picked with ``make lms-study``, which runs the bit-exact
+model on the plant at 18 dB with the head halfway between two bins (see the
+LMS section of the interface specification for the result).
+
 Joint detector
 --------------
 

@@ -1749,13 +1749,78 @@ coefficients ``c[t][l][k]``, and for each track the target taps ``h0``,
    y_t[n]   = sat(floor((acc_t[n] + 128) / 256), 8)
 
 ``x_l[m]`` is the lane sample for ``-8 <= m < L`` (columns before 0 are the
-end of the sync mark) and zero for ``m >= L``. The erasure flag of column
+end of the sync mark) and zero for ``m >= L``. With LMS the coefficients are
+the working copy of the beat (`LMS`_). The erasure flag of column
 ``n`` is that of its lane samples. The bank used for every column of a
 segment stream is the segment's bank, so overlap columns are equalized once
 with each neighbour's bank. The bank of segment 0 is ``bank_init``. With
 ``bank_auto`` 0 every segment uses ``bank_init``. With ``bank_auto`` 1 the
 bank of segment ``s + 1`` is the offset bin in force after the window that
 ends on the last body column of segment ``s``.
+
+LMS
+~~~
+
+With ``lms_en`` set in the descriptor, sign-sign LMS adapts a working copy of
+the equalizer coefficients toward the segment's target. The bank and target of
+a segment stay fixed for the whole stream, and only the coefficients move,
+once per beat. With ``lms_en`` clear every column uses the table entry.
+
+Each coefficient has a 17-bit accumulator ``w[t][l][k]``, and the equalizer
+uses its top 10 bits, ``c[t][l][k] = floor(w[t][l][k] / 128)``. Loading the
+working copy from the table sets ``w = 128 * c + 64``, which gives the table
+entry exactly and puts it in the middle of its step, so the first updates do
+not all round one way.
+
+The beats of a sector's segment streams are numbered ``r = 0, 1, 2, ...`` in
+the order in which the streams are sent: segment 0's body and tail, then
+segment 1's warm-up, body and tail, and so on. A beat holds four consecutive
+steps of one stream, and only the last beat of the sector can hold fewer.
+Segment ``s`` loads the working copy from its table entry when ``s`` is 0 or
+its bank differs from that of segment ``s - 1``, and drops every pending
+update. Otherwise the working copy and its pending updates carry over from
+segment ``s - 1``, so the overlap columns read the second time use the copy
+adapted on the previous body.
+
+A decision-feedback slicer on the equalizer output gives the error. It starts
+every stream from the segment header's ``init_state`` (the sync-mark state for
+``s = 0`` and zero otherwise), laid out as the trellis state, and takes the
+columns of the stream in order. For column ``n`` and track ``t``, with the
+segment's taps of track ``t``, ``u = 1 - t`` and levels ``A = 2a - 1`` of the
+two previous decisions of the stream:
+
+.. code-block:: text
+
+   isi_t  = h1*At[n-1] + h2*At[n-2] + g1*Au[n-1] + g2*Au[n-2]
+   z_t    = y_t[n] - isi_t
+   at[n]  = 1 if z_t >= 0, else 0
+   e_t[n] = z_t - h0*At[n]
+
+In conventional mode the track 1 decisions are 0 and track 1 has no error.
+Beat ``r`` with columns ``m`` to ``m + 3`` gives an update when ``lms_en`` is
+set, its columns are body columns of the segment, and none of the columns
+``m - 8`` to ``m + 11`` is erased (columns at or past ``L`` count as not
+erased). The update is
+
+.. code-block:: text
+
+   d[t][l][k] = sum over the beat's columns n < L of sgn(e_t[n]) * sgn(x_l[n + 6 - k])
+   w[t][l][k] = sat(w[t][l][k] - d[t][l][k], 17)
+
+where ``sgn`` is -1, 0 or +1 and ``d`` is zero for track 1 in conventional
+mode. The update of beat ``r`` is applied just before beat ``r + 16``, so
+beat ``r`` is equalized with every update of beats ``r - 16`` and earlier.
+Updates still pending at a load from the table or at the end of the sector
+are dropped. A coefficient moves by at most 4/128 of its LSB per beat, and
+a steady error moves it by one LSB in 32 beats.
+
+For example, beat 0 of a sector (columns 0 to 3) first acts on beat 16
+(columns 64 to 67). A full segment 0 has beats 0 to 271, and its last update,
+from beat 255, applies at beat 271, the last tail beat. Segment 1 on the same
+bank then starts at beat 272 (column 960) with every update of segment 0
+applied. An asperity that erases columns 2,000 to 2,100 stops the updates of
+beats whose columns run from 1,992 to 2,111, so a 101-column erasure costs
+30 beats of adaptation.
 
 Trellis
 ~~~~~~~

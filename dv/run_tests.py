@@ -215,7 +215,7 @@ def run_checks(test, binary, banks_info, args):
     folder = BUILD / "tests" / f"{name}_{seed}"
     shutil.rmtree(folder, ignore_errors=True)
     folder.mkdir(parents=True)
-    layout = "mixed" if name == "throughput" else {"smoke_conv": "conv", "smoke_srtr": "srtr"}.get(name, "dual")
+    layout = "mixed" if name in ("throughput", "lms") else {"smoke_conv": "conv", "smoke_srtr": "srtr"}.get(name, "dual")
     tables = banks_info["tables"]
     banks = write_bank_script(folder / "banks.txt", tables, layout, rotate=False)
     write_bank_script(folder / "banks_alt.txt", tables, layout, rotate=True)

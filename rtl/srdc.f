@@ -20,6 +20,7 @@ rtl/srdc_elastic_buf.sv
 rtl/srdc_eq_ctrl.sv
 rtl/srdc_eq_bank.sv
 rtl/srdc_eq_fir.sv
+rtl/srdc_eq_lms.sv
 rtl/srdc_eq2d.sv
 rtl/srdc_engine_inbuf.sv
 rtl/srdc_engine_bm.sv

@@ -3,8 +3,9 @@
 // Front-end beats go into the elastic buffer, and the sequencing reads each
 // sector back as one stream per segment (warm-up, body, tail), so the overlap
 // columns pass twice, once with each segment's bank. The FIR equalizes four
-// columns of both tracks per clock, and each segment header carries its bank's
-// targets and predictor taps by value.
+// columns of both tracks per clock with the LMS working copy of the bank's
+// coefficients, and each segment header carries the bank's targets and
+// predictor taps by value.
 module srdc_eq2d
   import srdc_pkg::*;
   import srdc_eq_pkg::*;
@@ -48,6 +49,12 @@ module srdc_eq2d
   logic load_write;
   logic load_write_set;
   coef_set_t [1:0] coef;
+  coef_set_t work_coef;
+  logic shift_valid;
+  eq_meta_t shift_meta;
+  logic shift_set;
+  logic win_valid;
+  lane_col_t [WinCols-1:0] win;
   target_pair_t [1:0] target;
   logic [1:0] set_busy;
   logic streaming;
@@ -128,17 +135,39 @@ module srdc_eq2d
   );
 
   srdc_eq_fir u_fir (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush_i),
-      .tok_valid_i(tok_valid),
-      .tok_i      (tok),
-      .rd_data_i  (rd_data),
-      .coef_i     (coef),
-      .set_busy_o (set_busy),
-      .eq_valid_o (eq_valid_o),
-      .eq_beat_o  (eq_beat_o),
-      .eq_hdr_o   (eq_hdr_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush_i),
+      .tok_valid_i  (tok_valid),
+      .tok_i        (tok),
+      .rd_data_i    (rd_data),
+      .coef_i       (work_coef),
+      .set_busy_o   (set_busy),
+      .shift_valid_o(shift_valid),
+      .shift_meta_o (shift_meta),
+      .shift_set_o  (shift_set),
+      .win_valid_o  (win_valid),
+      .win_o        (win),
+      .eq_valid_o   (eq_valid_o),
+      .eq_beat_o    (eq_beat_o),
+      .eq_hdr_o     (eq_hdr_o)
+  );
+
+  srdc_eq_lms u_lms (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush_i),
+      .ctx_i        (ctx_i),
+      .shift_valid_i(shift_valid),
+      .shift_meta_i (shift_meta),
+      .shift_set_i  (shift_set),
+      .table_i      (coef),
+      .win_valid_i  (win_valid),
+      .win_i        (win),
+      .eq_valid_i   (eq_valid_o),
+      .eq_beat_i    (eq_beat_o),
+      .eq_hdr_i     (eq_hdr_o),
+      .coef_o       (work_coef)
   );
 
   // A set is never written while a segment streams from it

@@ -1,8 +1,8 @@
 // 2D equalizer datapath, four columns of both tracks per clock
 //
 // Buffer beats shift into a window of five beats, and when the middle beat is
-// an output beat all 192 products are formed in one stage from the coefficient
-// set named by its token. Three stages of 3-input adds reduce each column's 24
+// an output beat all 192 products are formed in one stage from the LMS working
+// copy, which the LMS loads from the coefficient set named by the token. Three stages of 3-input adds reduce each column's 24
 // products, and the last stage rounds and saturates to the equalizer output.
 module srdc_eq_fir
   import srdc_pkg::*;
@@ -14,8 +14,13 @@ module srdc_eq_fir
     input  logic                        tok_valid_i,
     input  eq_tok_t                     tok_i,
     input  lane_col_t [ColsPerBeat-1:0] rd_data_i,
-    input  coef_set_t [            1:0] coef_i,
+    input  coef_set_t                   coef_i,
     output logic      [            1:0] set_busy_o,
+    output logic                        shift_valid_o,
+    output eq_meta_t                    shift_meta_o,
+    output logic                        shift_set_o,
+    output logic                        win_valid_o,
+    output lane_col_t [    WinCols-1:0] win_o,
     output logic                        eq_valid_o,
     output eq_beat_t                    eq_beat_o,
     output seg_hdr_t                    eq_hdr_o
@@ -94,6 +99,12 @@ module srdc_eq_fir
     end
   end
 
+  assign shift_valid_o = tok_valid_q && tok_q.emit;
+  assign shift_meta_o  = tok_q.meta;
+  assign shift_set_o   = tok_q.set;
+  assign win_valid_o   = win_valid_q;
+  assign win_o         = win_q;
+
   always_comb begin
     set_busy_o = '0;
     if (tok_valid_q) begin
@@ -114,7 +125,8 @@ module srdc_eq_fir
   eq_meta_t prod_meta_q;
   coef_set_t coef_sel;
 
-  assign coef_sel = coef_i[win_set_q];
+  // The LMS working copy, loaded from the set of the stream
+  assign coef_sel = coef_i;
 
   function automatic logic signed [SampleW-1:0] lane_sample(
       logic signed [SampleW-1:0] lane0, logic signed [SampleW-1:0] lane1, int lane);

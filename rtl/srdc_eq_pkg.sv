@@ -35,7 +35,35 @@ package srdc_eq_pkg;
   localparam int unsigned TermsPerCol = NumLanes * EqTaps;
   localparam int unsigned AccW = ProdW + $clog2(TermsPerCol);
 
+  // LMS working copy: 7 fraction bits under each coefficient, updates applied 16 beats on
+  localparam int unsigned LmsFrac = 7;
+  localparam int unsigned LmsW = CoefW + LmsFrac;
+  localparam int unsigned LmsDelay = 16;
+  localparam int unsigned LmsNumW = $clog2(LmsDelay);
+  localparam int unsigned LmsEpochW = 3;
+  localparam int unsigned LmsStepW = 4;
+  localparam int unsigned SliceStates = 16;
+  localparam int unsigned IsiW = TapW + 3;
+  localparam int unsigned ErrW = YW + 3;
+
   typedef logic [NumCoefs-1:0][CoefW-1:0] coef_set_t;
+  typedef logic signed [LmsStepW-1:0] lms_step_t;
+  typedef logic signed [LmsW-1:0] lms_acc_t;
+
+  // Input samples an update reads, window columns LmsXLo to LmsXLo + LmsXSpan - 1
+  localparam int unsigned LmsXLo = FirReach * ColsPerBeat + EqLead - (EqTaps - 1);
+  localparam int unsigned LmsXSpan = ColsPerBeat + EqTaps - 1;
+
+  // Sign as a 2-bit number, -1, 0 or +1
+  typedef logic signed [1:0] sgn_t;
+
+  // What an LMS beat carries from the FIR window to its update
+  typedef struct packed {
+    logic upd;
+    logic [LmsNumW-1:0] num;
+    logic [LmsEpochW-1:0] epoch;
+    sgn_t [NumLanes-1:0][LmsXSpan-1:0] xsgn;
+  } lms_side_t;
   typedef target_t [NumTracks-1:0] target_pair_t;
 
   // Sector as the writer saw it start

@@ -104,7 +104,8 @@ class Builder:
         return gap
 
     def sector(self, length, mode=None, bank=None, copy=None, status=0, zero_eos=None,
-               sample_max=None, erase_rate=None, lane1_junk=False, pause=SECTOR_GAP):
+               sample_max=None, erase_rate=None, lane1_junk=False, pause=SECTOR_GAP, lms=0, flip=0,
+               erase_runs=()):
         rng = self.rng
         idx = self.count
         self.count += 1
@@ -120,12 +121,14 @@ class Builder:
         if mode == model.MODE_CONV and not lane1_junk:
             x1[:] = 0
         erase = rng.random(length + 8) < erase_rate
+        for lo, hi in erase_runs:
+            erase[lo + 8 : hi + 8] = True
         sec = {
             "idx": idx, "empty": False, "slot": idx % NUM_SLOTS, "tag": self._tag(idx),
             "has_slot": 1, "length": length, "mode": mode, "bank": bank, "copy": copy,
             "llr_shift": int(rng.integers(0, 8)), "sync": int(rng.integers(0, 1 << 16)),
             "status": status, "x0": x0, "x1": x1, "erase": erase,
-            "banks": list(self.tables[copy]),
+            "banks": list(self.tables[copy]), "lms": lms, "flip": flip,
         }
         beats = []
         for h in range(2):
@@ -207,7 +210,7 @@ class Builder:
             sec = event["sector"]
             if not sec["empty"]:
                 lines.append(f"C {sec['idx']} {sec['slot']} {sec['mode']} {sec['bank']} {sec['copy']} "
-                             f"{sec['llr_shift']} {sec['sync']:04x}")
+                             f"{sec['llr_shift']} {sec['sync']:04x} {sec['lms']} {sec['flip']}")
             for b in event["beats"]:
                 cols = " ".join(f"{a} {c} {e}" for a, c, e in b["cols"])
                 lines.append(f"B {b['gap']} {b['hist']} {b['sos']} {b['eos']} {b['empty']} {b['ncol']} "
@@ -215,7 +218,7 @@ class Builder:
         lines.append("E")
         pathlib.Path(path).write_text("\n".join(lines) + "\n")
 
-    def expected(self):
+    def expected(self, trace=None):
         """Expected output items per epoch (the parts between flushes and resets)."""
         epochs = [[]]
         for event in self.events:
@@ -224,7 +227,7 @@ class Builder:
                 continue
             if event["kind"] == "write":
                 continue
-            epochs[-1] += sector_items(event["sector"])
+            epochs[-1] += sector_items(event["sector"], trace)
         return epochs
 
 
@@ -238,14 +241,21 @@ def empty_items(has_slot, slot, tag, status):
     return [hdr, beat]
 
 
-def sector_items(sec):
+def segment_banks(sec):
+    """Bank of every segment, alternating with the next entry when the sector flips banks."""
+    nseg = model.num_segments(sec["length"])
+    return [sec["bank"] ^ (seg & 1 if sec["flip"] else 0) for seg in range(nseg)]
+
+
+def sector_items(sec, trace=None):
     if sec["empty"] or sec["length"] == 0:
         return empty_items(sec["has_slot"], sec["slot"], sec["tag"], sec["status"])
     length = sec["length"]
     nseg = model.num_segments(length)
     banks = sec["banks"]
+    seg_banks = segment_banks(sec)
     streams = model.segment_streams(sec["x0"], sec["x1"], sec["erase"], length, sec["mode"], banks,
-                                    [sec["bank"]] * nseg, sec["sync"])
+                                    seg_banks, sec["sync"], bool(sec["lms"]), trace)
     items = []
     for st in streams:
         targets = []
@@ -373,6 +383,42 @@ def case_tables(b):
                  copy=i % 2, sample_max=64)
 
 
+def case_lms(b):
+    # Adaptation in every mode and segment length class, next to sectors without it
+    modes = [model.MODE_DUAL, model.MODE_SRTR, model.MODE_CONV]
+    for i, extra in enumerate((0, 1, 10, 63, 64, 65)):
+        b.sector(1024 * (1 + i % 2) + extra, mode=modes[i % 3], bank=i, copy=i % 2, lms=1,
+                 sample_max=64, erase_rate=0.01 if i % 2 else 0.0)
+        b.sector(300, mode=modes[i % 3], bank=i, copy=i % 2, lms=i % 2, sample_max=64)
+    # The same bank back to back restarts from the table at each sector start
+    for i in range(3):
+        b.sector(2100, mode=model.MODE_DUAL, bank=7, copy=0, lms=1, sample_max=64, pause=0)
+    for length in (1, 5, 100, 4096):
+        b.sector(length, mode=model.MODE_SRTR, bank=2, copy=1, lms=1, sample_max=64, pause=4)
+    b.empty()
+    b.sector(3000, mode=model.MODE_DUAL, bank=4, copy=0, lms=1, sample_max=64)
+    b.cut_last(400, "flush")
+    b.sector(2500, mode=model.MODE_DUAL, bank=4, copy=0, lms=1, sample_max=64)
+
+
+def case_lms_flip(b):
+    # A bank change at every segment restarts the working copy, a run on one bank carries it
+    for i in range(4):
+        b.sector(4096 + 37 * i, mode=[model.MODE_DUAL, model.MODE_SRTR][i % 2], bank=2 * i,
+                 copy=i % 2, lms=1, flip=1, sample_max=64, erase_rate=0.002)
+        b.sector(2100, mode=model.MODE_DUAL, bank=2 * i, copy=i % 2, lms=1, flip=0, sample_max=64)
+    b.sector(3100, bank=5, copy=0, lms=0, flip=1, sample_max=64)
+
+
+def case_lms_freeze(b):
+    # Coefficients are dumped per beat: frozen across an erased run, equal to the table without LMS
+    b.sector(4096, mode=model.MODE_DUAL, bank=6, copy=0, lms=1, sample_max=64, erase_rate=0.0,
+             erase_runs=[(1500, 1701)])
+    b.sector(1100, mode=model.MODE_DUAL, bank=6, copy=0, lms=0, sample_max=64, erase_rate=0.0)
+    b.sector(2200, mode=model.MODE_DUAL, bank=6, copy=0, lms=1, flip=1, sample_max=64,
+             erase_rate=0.0)
+
+
 CASES = {
     "basic": (case_basic, dict(seed=11, rate=2.0, gnt=100)),
     "edges": (case_edges, dict(seed=12, rate=FULL_RATE, gnt=70)),
@@ -384,7 +430,13 @@ CASES = {
     "long": (case_long, dict(seed=19, rate=FULL_RATE, gnt=95)),
     "flush": (case_flush, dict(seed=17, rate=FULL_RATE, gnt=80)),
     "tables": (case_tables, dict(seed=18, rate=FULL_RATE, gnt=100, tables="designed")),
+    "lms": (case_lms, dict(seed=21, rate=FULL_RATE, gnt=90, tables="designed")),
+    "lms_flip": (case_lms_flip, dict(seed=22, rate=FULL_RATE, gnt=95, tables="designed")),
+    "lms_freeze": (case_lms_freeze, dict(seed=23, rate=2.0, gnt=100, tables="designed")),
 }
+
+# Cases that dump the coefficients of every beat
+COEF_CASES = ("lms_freeze",)
 
 
 def build(name):
@@ -403,11 +455,14 @@ def build(name):
 def parse_output(path):
     epochs = [[]]
     stats = None
+    coefs = []
     for line in pathlib.Path(path).read_text().splitlines():
         parts = line.split()
         if not parts:
             continue
-        if parts[0] in ("F", "R"):
+        if parts[0] == "K":
+            coefs.append([int(v) for v in parts[1:]])
+        elif parts[0] in ("F", "R"):
             epochs.append([])
         elif parts[0] == "S":
             stats = dict(zip(parts[1::2], (int(v) for v in parts[2::2])))
@@ -415,16 +470,71 @@ def parse_output(path):
             raise SystemExit("simulation timed out")
         else:
             epochs[-1].append([parts[0]] + [int(v) for v in parts[1:]])
-    return epochs, stats
+    return epochs, stats, coefs
+
+
+def check_freeze(b, trace):
+    """Directed checks of the working copy on the model trace of lms_freeze."""
+    errors = []
+    sectors = [e["sector"] for e in b.events if e["kind"] == "sector"]
+    first, plain, flipped = sectors
+    beats = [len(range(0, hi - lo, 4)) for lo, _, _, hi in
+             (model.segment_parts(first["length"], s) for s in range(model.num_segments(first["length"])))]
+    table = [np.asarray(sec["banks"][bank]["coef"]).reshape(-1) for sec, bank in
+             ((first, 6), (first, 7))]
+
+    # Sector 0 is one run on bank 6, so stream beat r of segment s is at index r in the trace.
+    # Columns 1500 to 1700 are erased, which stops the beats of columns 1492 to 1711, stream beats
+    # 405 to 459 (segment 0 has 272 beats and segment 1 starts at column 960).
+    frozen = [(1492 - 960) // 4 + 272, (1708 - 960) // 4 + 272]
+    held = trace[frozen[0] + model.LMS_DELAY : frozen[1] + model.LMS_DELAY + 1]
+    if any(not np.array_equal(c, held[0]) for c in held):
+        errors.append("coefficients moved inside the erased run")
+    if np.array_equal(trace[0], trace[sum(beats) - 1]):
+        errors.append("sector 0 did not adapt")
+    if not np.array_equal(trace[0], table[0]):
+        errors.append("sector 0 does not start from the table")
+
+    # Sector 1 has LMS off and keeps the table, sector 2 restarts from it at its start
+    start = sum(beats)
+    count = sum(len(range(0, hi - lo, 4)) for lo, _, _, hi in
+                (model.segment_parts(plain["length"], s) for s in range(model.num_segments(plain["length"]))))
+    if any(not np.array_equal(c, table[0]) for c in trace[start : start + count]):
+        errors.append("a sector without LMS moved the coefficients")
+    start += count
+    if not np.array_equal(trace[start], table[0]):
+        errors.append("sector 2 does not restart from the table")
+
+    # Sector 2 changes to bank 7 at segment 1 (272 beats in) and restarts from that entry
+    if not np.array_equal(trace[start + 272], table[1]):
+        errors.append("the bank change does not restart from the table")
+    if np.array_equal(trace[start + 271], table[0]):
+        errors.append("sector 2 did not adapt before its bank change")
+    return errors
 
 
 def check(name, out_path):
     b = build(name)
-    want = b.expected()
-    got, stats = parse_output(out_path)
+    trace = [] if name in COEF_CASES else None
+    want = b.expected(trace)
+    got, stats, coefs = parse_output(out_path)
     if stats is None:
         print(f"{name}: no end-of-run line, the simulation did not finish")
         return 1
+    if trace is not None:
+        problems = check_freeze(b, trace)
+        for problem in problems:
+            print(f"{name}: model trace: {problem}")
+        if len(coefs) != len(trace):
+            problems.append("count")
+            print(f"{name}: {len(coefs)} coefficient sets dumped, {len(trace)} expected")
+        for r, (g, w) in enumerate(zip(coefs, trace)):
+            if list(g) != [int(v) for v in w]:
+                problems.append("coef")
+                print(f"{name}: coefficients of beat {r} differ\n  got  {g}\n  want {list(w)}")
+                break
+        if problems:
+            return 1
     if len(got) != len(want):
         print(f"{name}: {len(got)} epochs in the output, {len(want)} expected")
         return 1
@@ -451,6 +561,8 @@ def main(argv=None):
     parser = argparse.ArgumentParser(description="equalizer unit test cases")
     sub = parser.add_subparsers(dest="cmd", required=True)
     sub.add_parser("list")
+    extra = sub.add_parser("args")
+    extra.add_argument("case")
     gen = sub.add_parser("gen")
     gen.add_argument("case")
     gen.add_argument("stim")
@@ -460,6 +572,9 @@ def main(argv=None):
     args = parser.parse_args(argv)
     if args.cmd == "list":
         print(" ".join(CASES))
+        return 0
+    if args.cmd == "args":
+        print("+coefs" if args.case in COEF_CASES else "")
         return 0
     if args.cmd == "gen":
         build(args.case).write_stimulus(args.stim)

@@ -17,8 +17,9 @@ cases=${*:-$(python3 "$root/dv/eq/eq_cases.py" list)}
 status=0
 for c in $cases; do
   python3 "$root/dv/eq/eq_cases.py" gen "$c" "$build/$c.stim"
+  args=$(python3 "$root/dv/eq/eq_cases.py" args "$c")
   if ! "$build/obj/tb_eq" +stim="$build/$c.stim" +out="$build/$c.out" +verilator+rand+reset+2 \
-      +verilator+seed+7 >"$build/$c.log" 2>&1; then
+      +verilator+seed+7 $args >"$build/$c.log" 2>&1; then
     echo "$c: simulation failed"
     tail -5 "$build/$c.log"
     status=1

@@ -123,6 +123,28 @@ module tb_eq;
     end
   end
 
+  // Bank flip per slot, so a sector can change bank at every segment as the offset estimator would
+  logic [NumSlots-1:0] bank_flip = '0;
+
+  initial begin
+    force dut.u_ctrl.seg_bank = dut.u_ctrl.bank_init_q
+        ^ BankW'(dut.u_ctrl.seg_q[0] && bank_flip[dut.u_ctrl.sec_slot_q]);
+  end
+
+  // Coefficients of every beat that enters the FIR window, with +coefs
+  logic dump_coefs = 1'b0;
+  initial dump_coefs = $test$plusargs("coefs");
+
+  always @(posedge clk) begin
+    if (dump_coefs && rst_n && !flush && dut.u_lms.w_valid_q) begin
+      $fwrite(out_fd, "K");
+      for (int c = 0; c < NumCoefs; c++) begin
+        $fwrite(out_fd, " %0d", sx(16'(dut.u_lms.coef_o[c]), CoefW));
+      end
+      $fwrite(out_fd, "\n");
+    end
+  end
+
   // Sequencing trace for debugging, +trace_from=CYCLE
   longint unsigned trace_from = 0;
   initial void'($value$plusargs("trace_from=%d", trace_from));
@@ -157,6 +179,8 @@ module tb_eq;
   int copy;
   int llr_shift;
   int sync_pattern;
+  int lms_en;
+  int flip;
   int gap;
   int value;
   int flag[8];
@@ -205,14 +229,16 @@ module tb_eq;
       if (kind == "C") begin
         code = $fscanf(
             stim_fd,
-            "%d %d %d %d %d %d %h",
+            "%d %d %d %d %d %d %h %d %d",
             sector_idx,
             slot,
             mode,
             bank_init,
             copy,
             llr_shift,
-            sync_pattern
+            sync_pattern,
+            lms_en,
+            flip
         );
         fe_valid = 1'b0;
         while (done_count + done_offset + NumSlots <= sector_idx) begin
@@ -223,6 +249,8 @@ module tb_eq;
         ctx[slot].table_copy = 1'(copy);
         ctx[slot].det.llr_shift = LlrShiftW'(llr_shift);
         ctx[slot].fe.sync_pattern = SyncPatW'(sync_pattern);
+        ctx[slot].desc.lms_en = 1'(lms_en);
+        bank_flip[slot] = 1'(flip);
       end else if (kind == "B") begin
         code = $fscanf(
             stim_fd,

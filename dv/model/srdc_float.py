@@ -195,6 +195,60 @@ def equalize(x0, x1, coef):
     return y
 
 
+def lms_equalize(x0, x1, erase, length, conv, entries, seg_banks, init_state, step):
+    """Floating-point equalizer with sign-sign LMS, one [2, steps] array per
+    segment stream. Same slicer, update columns, delay and restarts as the
+    fixed-point model, with step in output units per lane unit and column."""
+    pad = 8 + 6 + 8
+    lanes_in = np.zeros((2, length + 8 + pad))
+    lanes_in[0, : length + 8] = np.asarray(x0, dtype=float)[: length + 8]
+    lanes_in[1, : length + 8] = np.asarray(x1, dtype=float)[: length + 8]
+    flags = np.zeros(length + 8 + pad, dtype=bool)
+    flags[: length + 8] = np.asarray(erase, dtype=bool)[: length + 8]
+    taps = np.arange(12)
+    tracks = 1 if conv else 2
+    outputs = []
+    coef = None
+    pending = {}
+    beat = 0
+    for seg in range((length + SEG_BODY - 1) // SEG_BODY):
+        body_lo = SEG_BODY * seg
+        body_hi = min(body_lo + SEG_BODY, length)
+        warm_lo = body_lo - SEG_WARMUP if seg else body_lo
+        tail_hi = min(body_lo + SEG_BODY + SEG_WARMUP, length)
+        entry = entries[seg_banks[seg]]
+        if seg == 0 or seg_banks[seg] != seg_banks[seg - 1]:
+            coef = np.array(entry["coef"], dtype=float)
+            pending = {}
+        isi = model.slicer_isi(entry["target"], conv)
+        h0 = [entry["target"][t]["h0"] for t in range(2)]
+        state = init_state if seg == 0 else 0
+        y = np.zeros((2, tail_hi - warm_lo))
+        for lo in range(warm_lo, tail_hi, 4):
+            update = pending.pop(beat - model.LMS_DELAY, None)
+            if update is not None:
+                coef = coef - step * update
+            ncol = min(4, tail_hi - lo)
+            index = lo + np.arange(4)[None, :] + 6 - taps[:, None] + 8
+            x = lanes_in[:, index]
+            out = np.einsum("tlk,lki->ti", coef, x)
+            y[:, lo - warm_lo : lo - warm_lo + ncol] = out[:, :ncol]
+            sign_e = np.zeros((2, 4))
+            for i in range(4):
+                bits = [0, 0]
+                for t in range(tracks):
+                    z = out[t, i] - isi[t][state]
+                    bits[t] = int(z >= 0)
+                    sign_e[t, i] = np.sign(z - h0[t] * (2 * bits[t] - 1))
+                state = ((state & 3) << 2) | (bits[1] << 1) | bits[0]
+            if body_lo <= lo < body_hi and not flags[lo : lo + 20].any():
+                live = np.arange(4) < ncol
+                pending[beat] = np.einsum("ti,lki->tlk", sign_e * live, np.sign(x))
+            beat += 1
+        outputs.append(y)
+    return outputs
+
+
 # Detector
 
 
@@ -294,16 +348,19 @@ def soft_output(acs_out, steps, first):
     return bits[start : start + count], rel[start : start + count]
 
 
-def detect_sector(x0, x1, erase, length, mode, entries, seg_banks, init_state):
+def detect_sector(x0, x1, erase, length, mode, entries, seg_banks, init_state, lms_step=None):
     """Hard decisions and reliabilities of a sector, [length, 2] each.
 
     Inputs are laid out as for the fixed-point model (columns -8 .. L-1).
     entries hold float coefficients and targets, with the predictor taps as
-    plain fractions.
+    plain fractions. lms_step turns on sign-sign LMS with that step.
     """
     conv = mode == MODE_CONV
     x0 = np.asarray(x0, dtype=float)[: length + 8]
     x1 = np.zeros_like(x0) if conv else np.asarray(x1, dtype=float)[: length + 8]
+    adapted = None
+    if lms_step is not None:
+        adapted = lms_equalize(x0, x1, erase, length, conv, entries, seg_banks, init_state, lms_step)
     erase = np.asarray(erase, dtype=bool)[8 : length + 8]
     bits = np.zeros((length, 2), dtype=np.int64)
     rel = np.zeros((length, 2))
@@ -317,6 +374,9 @@ def detect_sector(x0, x1, erase, length, mode, entries, seg_banks, init_state):
         lo = body_lo - SEG_WARMUP if seg else 0
         hi = min(body_lo + SEG_BODY + SEG_WARMUP, length)
         first = seg == 0
+        if adapted is not None:
+            y = np.zeros((2, length))
+            y[:, lo:hi] = adapted[seg]
         result = acs(y[0][lo:hi], y[1][lo:hi], erase[lo:hi], first, conv, init_state if first else 0, entry["target"])
         seg_bits, seg_rel = soft_output(result, hi - lo, first)
         bits[body_lo : body_lo + len(seg_bits)] = seg_bits

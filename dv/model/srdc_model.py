@@ -25,6 +25,9 @@ INIT_PENALTY = 4096
 LLR_MAX = 31
 RES_W = 7
 Y_W = 8
+COEF_W = 10
+LMS_FRAC = 7
+LMS_DELAY = 16
 
 MODE_CONV = 0
 MODE_SRTR = 1
@@ -290,6 +293,94 @@ def equalize(x0, x1, columns, coef):
     return y
 
 
+# LMS
+
+
+def slicer_isi(targets, conv):
+    """Slicer ISI of every state {a1[n-2], a0[n-2], a1[n-1], a0[n-1]}, [2][16]."""
+    isi = np.zeros((2, 16), dtype=np.int64)
+    for state in range(16):
+        bits = [[(state >> t) & 1, (state >> (2 + t)) & 1] for t in range(2)]
+        if conv:
+            bits[1] = [0, 0]
+        for t in range(2):
+            tap = targets[t]
+            own = [2 * b - 1 for b in bits[t]]
+            other = [2 * b - 1 for b in bits[1 - t]]
+            isi[t][state] = tap["h1"] * own[0] + tap["h2"] * own[1] + tap["g1"] * other[0] + tap["g2"] * other[1]
+    return isi
+
+
+def lms_equalize(x0, x1, erase, length, conv, banks, seg_banks, sync_pattern, lms_en, trace=None):
+    """Equalizer outputs of every segment stream with sign-sign LMS.
+
+    Returns one [2, steps] array per segment. The working copy restarts from
+    the table at segment 0 and at every bank change, and otherwise carries on
+    with its pending updates. trace, when given, receives the coefficients of
+    every beat.
+    """
+    pad = EQ_HIST + EQ_LEAD + 8
+    lanes = np.zeros((2, length + EQ_HIST + pad), dtype=np.int64)
+    lanes[0, : length + EQ_HIST] = np.asarray(x0, dtype=np.int64)[: length + EQ_HIST]
+    lanes[1, : length + EQ_HIST] = np.asarray(x1, dtype=np.int64)[: length + EQ_HIST]
+    flags = np.zeros(length + EQ_HIST + pad, dtype=bool)
+    flags[: length + EQ_HIST] = np.asarray(erase, dtype=bool)[: length + EQ_HIST]
+    taps = np.arange(EQ_TAPS)
+    tracks = 1 if conv else 2
+    outputs = []
+    work = None
+    pending = {}
+    beat = 0
+    for seg in range(num_segments(length)):
+        warm_lo, body_lo, body_hi, tail_hi = segment_parts(length, seg)
+        bank = seg_banks[seg]
+        entry = banks[bank]
+        if seg == 0 or bank != seg_banks[seg - 1]:
+            work = (np.asarray(entry["coef"], dtype=np.int64) << LMS_FRAC) + (1 << (LMS_FRAC - 1))
+            pending = {}
+        isi = slicer_isi(entry["target"], conv)
+        h0 = [entry["target"][t]["h0"] for t in range(2)]
+        state = init_state(sync_pattern, conv) if seg == 0 else 0
+        y = np.zeros((2, tail_hi - warm_lo), dtype=np.int64)
+        for lo in range(warm_lo, tail_hi, 4):
+            update = pending.pop(beat - LMS_DELAY, None)
+            if update is not None:
+                work = sat(work - update, COEF_W + LMS_FRAC)
+            coef = work >> LMS_FRAC
+            if trace is not None:
+                trace.append(coef.reshape(-1).copy())
+            ncol = min(4, tail_hi - lo)
+
+            # Equalizer, x[l][k][i] = x_l[lo + i + 6 - k]
+            index = lo + np.arange(4)[None, :] + EQ_LEAD - taps[:, None] + EQ_HIST
+            x = lanes[:, index]
+            acc = np.einsum("tlk,lki->ti", coef, x)
+            out = sat((acc + 128) >> COEF_FRAC, Y_W)
+            out[:, ncol:] = 0
+            y[:, lo - warm_lo : lo - warm_lo + ncol] = out[:, :ncol]
+
+            # Slicer and error
+            sign_e = np.zeros((2, 4), dtype=np.int64)
+            for i in range(4):
+                bits = [0, 0]
+                for t in range(tracks):
+                    z = int(out[t, i]) - int(isi[t][state])
+                    bits[t] = int(z >= 0)
+                    sign_e[t, i] = np.sign(z - h0[t] * (2 * bits[t] - 1))
+                state = ((state & 3) << 2) | (bits[1] << 1) | bits[0]
+
+            # Update of this beat, due LMS_DELAY beats later
+            body = body_lo <= lo < body_hi
+            window = flags[lo : lo + 20]
+            if lms_en and body and not window.any():
+                live = np.arange(4) < ncol
+                update = np.einsum("ti,lki->tlk", sign_e * live, np.sign(x))
+                pending[beat] = update
+            beat += 1
+        outputs.append(y)
+    return outputs
+
+
 def segment_parts(length, seg):
     body_lo = SEG_BODY * seg
     body_hi = min(body_lo + SEG_BODY, length)
@@ -302,7 +393,7 @@ def num_segments(length):
     return (length + SEG_BODY - 1) // SEG_BODY
 
 
-def segment_streams(x0, x1, erase, length, mode, banks, seg_banks, sync_pattern):
+def segment_streams(x0, x1, erase, length, mode, banks, seg_banks, sync_pattern, lms_en=False, trace=None):
     """Cut a sector into equalized segment streams.
 
     banks is the bank table (a list of entries with "coef" [2][2][12] and
@@ -312,12 +403,15 @@ def segment_streams(x0, x1, erase, length, mode, banks, seg_banks, sync_pattern)
     conv = mode == MODE_CONV
     if conv:
         x1 = np.zeros_like(np.asarray(x0))
+    adapted = None
+    if lms_en or trace is not None:
+        adapted = lms_equalize(x0, x1, erase, length, conv, banks, seg_banks, sync_pattern, lms_en, trace)
     streams = []
     for seg in range(num_segments(length)):
         warm_lo, _, _, tail_hi = segment_parts(length, seg)
         columns = np.arange(warm_lo, tail_hi)
         entry = banks[seg_banks[seg]]
-        y = equalize(x0, x1, columns, entry["coef"])
+        y = adapted[seg] if adapted is not None else equalize(x0, x1, columns, entry["coef"])
         first = seg == 0
         streams.append(
             {
@@ -336,10 +430,10 @@ def segment_streams(x0, x1, erase, length, mode, banks, seg_banks, sync_pattern)
     return streams
 
 
-def detect_sector(x0, x1, erase, length, mode, banks, seg_banks, sync_pattern, llr_shift):
+def detect_sector(x0, x1, erase, length, mode, banks, seg_banks, sync_pattern, llr_shift, lms_en=False):
     """Output bytes of a sector in column order, [length, 2]."""
     out = np.zeros((length, 2), dtype=np.int64)
-    streams = segment_streams(x0, x1, erase, length, mode, banks, seg_banks, sync_pattern)
+    streams = segment_streams(x0, x1, erase, length, mode, banks, seg_banks, sync_pattern, lms_en)
     if not streams:
         return out
     result = acs_batch(
@@ -914,8 +1008,6 @@ def sequence(afe, gate, descs, writes):
         if last_abort is not None:
             valid = max(valid, last_abort + ABORT_GAP)
         sector["qv"] = valid - sector["start"]
-        if desc["lms_en"]:
-            raise NotImplementedError(f"sector {desc['tag']}: LMS adaptation is not modelled")
         if desc["bank_auto"]:
             raise NotImplementedError(f"sector {desc['tag']}: automatic bank selection is not modelled")
         sector["fe"] = run_frontend(afe, sector)
@@ -1012,7 +1104,7 @@ def sector_packet(sector):
         raise ValueError(f"sector {desc['tag']}: bank entry {entry} of its table copy was never written")
     banks = {entry: decode_entry(sector["tables"][entry])}
     cfg = sector["cfg"]
-    out = detect_sector(fe["x0"], fe["x1"], fe["erase"], length, mode, banks, [entry] * num_segments(length), cfg["sync_pattern"], cfg["llr_shift"])
+    out = detect_sector(fe["x0"], fe["x1"], fe["erase"], length, mode, banks, [entry] * num_segments(length), cfg["sync_pattern"], cfg["llr_shift"], bool(desc["lms_en"]))
     return packetize(out, desc["tag"], fe["status"], conv)
 
 

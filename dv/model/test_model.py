@@ -311,6 +311,74 @@ def test_equalizer_history_tail_and_saturation():
     assert list(y[1][4:]) == [0] * 6
 
 
+# LMS
+
+
+def lms_inputs(length, seed=5):
+    rng = np.random.default_rng(seed)
+    x0 = rng.integers(-60, 60, length + 8)
+    x1 = rng.integers(-60, 60, length + 8)
+    entry = []
+    for _ in range(2):
+        coef = rng.integers(-40, 40, (2, 2, 12))
+        coef[:, :, 6] = 200
+        taps = [{"h0": 40, "h1": 8, "h2": -3, "g1": 4, "g2": 1, "p1": 0, "p2": 0} for _ in range(2)]
+        entry.append({"coef": coef, "target": taps})
+    return x0, x1, entry
+
+
+def plain_streams(x0, x1, length, banks, seg_banks):
+    return [model.equalize(x0, x1, np.arange(lo, hi), banks[seg_banks[s]]["coef"])
+            for s, (lo, _, _, hi) in enumerate(model.segment_parts(length, s) for s in range(model.num_segments(length)))]
+
+
+def test_lms_off_or_erased_keeps_the_table():
+    length = 3000
+    x0, x1, banks = lms_inputs(length)
+    erase = np.zeros(length + 8, dtype=bool)
+    want = plain_streams(x0, x1, length, banks, [0, 0, 0])
+    off = model.lms_equalize(x0, x1, erase, length, False, banks, [0, 0, 0], SYNC, False)
+    erase[::20] = True
+    frozen = model.lms_equalize(x0, x1, erase, length, False, banks, [0, 0, 0], SYNC, True)
+    for a, b, c in zip(want, off, frozen):
+        assert np.array_equal(a, b)
+        assert np.array_equal(a, c)
+
+
+def test_lms_delay_and_erased_run():
+    length = 2048
+    x0, x1, banks = lms_inputs(length)
+    erase = np.zeros(length + 8, dtype=bool)
+    trace = []
+    model.lms_equalize(x0, x1, erase, length, False, banks, [0, 0], SYNC, True, trace)
+    table = np.asarray(banks[0]["coef"]).reshape(-1)
+    # Nothing applies before beat 16, and the copy moves after it
+    assert all(np.array_equal(c, table) for c in trace[: model.LMS_DELAY])
+    assert not np.array_equal(trace[-1], table)
+
+    # An erased run at columns 400 to 499 stops beats 98 to 126, so beats 113 to 142 share one copy
+    erase[400 + 8 : 500 + 8] = True
+    trace = []
+    model.lms_equalize(x0, x1, erase, length, False, banks, [0, 0], SYNC, True, trace)
+    held = trace[97 + model.LMS_DELAY : 126 + model.LMS_DELAY + 1]
+    assert all(np.array_equal(c, held[0]) for c in held)
+
+
+def test_lms_restarts_on_a_bank_change_and_carries_otherwise():
+    length = 3000
+    x0, x1, banks = lms_inputs(length)
+    erase = np.zeros(length + 8, dtype=bool)
+    plain = plain_streams(x0, x1, length, banks, [0, 1, 1])
+    changed = model.lms_equalize(x0, x1, erase, length, False, banks, [0, 1, 1], SYNC, True)
+    kept = model.lms_equalize(x0, x1, erase, length, False, banks, [0, 0, 0], SYNC, True)
+    # Segment 1 warm-up gives no updates, so its first 32 beats use bank 1 as in the table
+    assert np.array_equal(changed[1][:, :128], plain[1][:, :128])
+    # On one bank the overlap is equalized with the adapted copy
+    assert not np.array_equal(kept[1][:, :64], plain_streams(x0, x1, length, banks, [0, 0, 0])[1][:, :64])
+    # Segment 2 stays on bank 1, so it carries on
+    assert not np.array_equal(changed[2][:, :64], plain[2][:, :64])
+
+
 def test_segment_parts():
     length = 2 * 1024 + 10
     assert model.num_segments(length) == 3
@@ -874,7 +942,7 @@ def test_run_decodes_a_plant_sector(tmp_path, tables):
 def test_run_fails_on_what_it_cannot_model(tmp_path):
     afe = np.zeros((2, 400, 4), dtype=np.int64)
     gate = gate_window(400, 50, 400)
-    desc = dict(descriptor(3, 1), lms_en=1)
+    desc = dict(descriptor(3, 1), bank_auto=1)
     write_stimulus(tmp_path, afe, gate, [desc], [])
     assert model.main(["run", str(tmp_path)]) != 0
 

@@ -633,6 +633,23 @@ task automatic test_throughput();
   run_reads();
 endtask
 
+// LMS in every mode, back to back, with the dual-reader head between two bins
+task automatic test_lms();
+  read_plan read = new();
+  int modes[4] = '{ModeDual, ModeSrtr, ModeConv, ModeDual};
+  int lengths[4] = '{4096, 3000, 4100, 2100};
+  checker_setup();
+  foreach (modes[i]) begin
+    sector_plan sector = new_sector(modes[i], lengths[i]);
+    sector.lms_en = 1;
+    if (modes[i] == ModeDual) sector.offset_nm = 0.3;
+    read.sectors.push_back(sector);
+  end
+  mark_last(read);
+  reads.push_back(read);
+  run_reads();
+endtask
+
 task automatic run_test();
   void'($value$plusargs("bank=%d", default_bank));
   mode_bank = '{default_bank, default_bank, default_bank};
@@ -675,6 +692,7 @@ task automatic run_test();
     "dp_reset": test_dp_reset();
     "dp_reset_late": test_dp_reset_late();
     "throughput": test_throughput();
+    "lms": test_lms();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
 endtask
