@@ -1766,9 +1766,9 @@ the equalizer coefficients toward the segment's target. The bank and target of
 a segment stay fixed for the whole stream, and only the coefficients move,
 once per beat. With ``lms_en`` clear every column uses the table entry.
 
-Each coefficient has a 17-bit accumulator ``w[t][l][k]``, and the equalizer
-uses its top 10 bits, ``c[t][l][k] = floor(w[t][l][k] / 128)``. Loading the
-working copy from the table sets ``w = 128 * c + 64``, which gives the table
+Each coefficient has a 16-bit accumulator ``w[t][l][k]``, and the equalizer
+uses its top 10 bits, ``c[t][l][k] = floor(w[t][l][k] / 64)``. Loading the
+working copy from the table sets ``w = 64 * c + 32``, which gives the table
 entry exactly and puts it in the middle of its step, so the first updates do
 not all round one way.
 
@@ -1805,14 +1805,14 @@ erased). The update is
 .. code-block:: text
 
    d[t][l][k] = sum over the beat's columns n < L of sgn(e_t[n]) * sgn(x_l[n + 6 - k])
-   w[t][l][k] = sat(w[t][l][k] - d[t][l][k], 17)
+   w[t][l][k] = sat(w[t][l][k] - d[t][l][k], 16)
 
 where ``sgn`` is -1, 0 or +1 and ``d`` is zero for track 1 in conventional
 mode. The update of beat ``r`` is applied just before beat ``r + 16``, so
 beat ``r`` is equalized with every update of beats ``r - 16`` and earlier.
 Updates still pending at a load from the table or at the end of the sector
-are dropped. A coefficient moves by at most 4/128 of its LSB per beat, and
-a steady error moves it by one LSB in 32 beats.
+are dropped. A coefficient moves by at most 4/64 of its LSB per beat, so a
+steady error moves it by one LSB in 16 beats.
 
 For example, beat 0 of a sector (columns 0 to 3) first acts on beat 16
 (columns 64 to 67). A full segment 0 has beats 0 to 271, and its last update,
@@ -1821,6 +1821,43 @@ bank then starts at beat 272 (column 960) with every update of segment 0
 applied. An asperity that erases columns 2,000 to 2,100 stops the updates of
 beats whose columns run from 1,992 to 2,111, so a 101-column erasure costs
 30 beats of adaptation.
+
+The step was chosen with ``make lms-study`` on the plant of the offset
+tracking target in dual-reader mode at 18 dB, with the head at 1.057 nm,
+halfway between bins 6 and 7, and 16 sectors of 4,096 columns per point
+(131,072 bits). The floating-point model ran the same rules on 8 sectors per
+point (65,536 bits). A smaller step (7 or 8 fraction bits) did as well near
+the right bin and less well far from it, and a larger one (3 or 4 fraction
+bits) raised the error rate everywhere. Near the right bin the differences
+are inside the statistical spread, which is about 4% at 900 errors.
+
+.. list-table:: Bit-error rate with and without LMS
+   :header-rows: 1
+
+   * - Bank
+     - Offset from the head
+     - Bit-exact, without
+     - Bit-exact, with
+     - Float, without
+     - Float, with
+   * - 7
+     - half a bin
+     - 7.29e-3
+     - 7.17e-3
+     - 7.06e-3
+     - 7.23e-3
+   * - 8
+     - one and a half bins
+     - 7.32e-3
+     - 7.19e-3
+     - 7.45e-3
+     - 7.28e-3
+   * - 13
+     - six and a half bins
+     - 1.01e-2
+     - 9.10e-3
+     - 1.01e-2
+     - 9.05e-3
 
 Trellis
 ~~~~~~~

@@ -36,7 +36,13 @@ Unit testbenches
      - 16 back-to-back 4 KiB sectors at 3.34 columns per clock in all modes
        with a bank and table-copy change on every sector, 65,535-column
        sectors, lengths around segment edges, empty sectors, table rewrites,
-       flush and reset.
+       flush and reset. LMS cases: ``lms`` (every mode and segment length
+       class, erasures, a flush, the same bank back to back), ``lms_flip`` (a
+       bank change at every segment, forced on the segment bank by the
+       testbench) and ``lms_freeze``, which also compares the coefficients of
+       every beat with the model and checks on the model that they hold
+       across an erased run, equal the table with ``lms_en`` clear, and
+       restart from the table at a sector start and at a bank change.
    * - Detector and output
      - ``make test-detector``
      - Input buffers at legal rates and in overrun, reassembly with random
@@ -118,6 +124,10 @@ AXI4-Stream rules and the latency from a column's last sample to its beat.
    * - ``throughput``
      - 16 back-to-back 4 KiB sectors mixing all modes at their highest
        rates, 0.1% frequency offset, ready dropped for 10% of cycles.
+   * - ``lms``
+     - One read of four sectors with ``lms_en`` set, dual-reader, SRTR,
+       conventional and dual-reader again, the dual-reader head 0.3 nm off
+       the bank's bin, bit-exact, with the bit-error limit.
 
 Planned cases
 -------------
@@ -140,9 +150,10 @@ These cases wait for parts that are not built yet.
      - 200 head-offset steps between 0 and 2.5 nm at 18 dB, settling within
        one bin inside 2,048 columns in at least 95% of them, with the
        decision-aided estimator of the specification.
-   * - LMS
-     - Adaptation on body columns only, frozen on erasures and when disabled,
-       restarted at each sector and bank switch.
+   * - LMS with automatic banks
+     - Top-level sectors with ``lms_en`` and ``bank_auto`` set and the head
+       offset stepped, so that the working copy restarts at bank changes
+       chosen by the estimator, bit-exact.
 
 Cover points
 ------------

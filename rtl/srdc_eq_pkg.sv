@@ -35,8 +35,8 @@ package srdc_eq_pkg;
   localparam int unsigned TermsPerCol = NumLanes * EqTaps;
   localparam int unsigned AccW = ProdW + $clog2(TermsPerCol);
 
-  // LMS working copy: 7 fraction bits under each coefficient, updates applied 16 beats on
-  localparam int unsigned LmsFrac = 7;
+  // LMS working copy: 6 fraction bits under each coefficient, updates applied 16 beats on
+  localparam int unsigned LmsFrac = 6;
   localparam int unsigned LmsW = CoefW + LmsFrac;
   localparam int unsigned LmsDelay = 16;
   localparam int unsigned LmsNumW = $clog2(LmsDelay);

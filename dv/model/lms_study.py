@@ -50,11 +50,11 @@ def main(argv=None):
     parser = argparse.ArgumentParser(description="LMS step study")
     parser.add_argument("--mode", type=int, default=plant.MODE_DUAL)
     parser.add_argument("--columns", type=int, default=4096)
-    parser.add_argument("--sectors", type=int, default=4)
+    parser.add_argument("--sectors", type=int, default=16)
     parser.add_argument("--between", type=int, default=6, help="head offset halfway between this bin and the next")
-    parser.add_argument("--off", type=int, nargs="+", default=[0, 1, 3])
-    parser.add_argument("--frac", type=int, nargs="+", default=[10, 11, 12, 13, 14])
-    parser.add_argument("--float", action="store_true", help="also run the floating-point model")
+    parser.add_argument("--off", type=int, nargs="+", default=[0, 1, 6])
+    parser.add_argument("--frac", type=int, nargs="+", default=[6, 7, 8])
+    parser.add_argument("--model", choices=["fixed", "float", "both"], default="fixed")
     args = parser.parse_args(argv)
 
     name = {plant.MODE_CONV: "conv", plant.MODE_SRTR: "srtr", plant.MODE_DUAL: "dual"}[args.mode]
@@ -64,7 +64,7 @@ def main(argv=None):
     bits = args.sectors * args.columns * sectors[0][1].shape[1]
     print(f"mode {name}, head offset {offset:.3f} nm, {SNR_DB} dB, {bits} bits per point")
     print("bank  model  " + "  ".join(["no LMS"] + [f"F={f}" for f in args.frac]))
-    models = [False, True] if args.float else [False]
+    models = {"fixed": [False], "float": [True], "both": [False, True]}[args.model]
     for off in args.off:
         bank = args.between + 1 + off
         for use_float in models:
