@@ -1826,9 +1826,10 @@ The step was chosen with ``make lms-study`` on the plant of the offset
 tracking target in dual-reader mode at 18 dB, with the head at 1.057 nm,
 halfway between bins 6 and 7, and 16 sectors of 4,096 columns per point
 (131,072 bits). The floating-point model ran the same rules on 8 sectors per
-point (65,536 bits). A smaller step (7 or 8 fraction bits) did as well near
-the right bin and less well far from it, and a larger one (3 or 4 fraction
-bits) raised the error rate everywhere. Near the right bin the differences
+point (65,536 bits, option ``--model float --sectors 8``). A smaller step (7
+or 8 fraction bits) did as well near the right bin and less well far from it,
+and a larger one (3 or 4 fraction bits, 4 sectors per point) raised the error
+rate everywhere. Near the right bin the differences
 are inside the statistical spread, which is about 4% at 900 errors.
 
 .. list-table:: Bit-error rate with and without LMS
