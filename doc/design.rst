@@ -68,7 +68,13 @@ dropped by a 3-bit epoch that travels with each beat.
 
 The LMS step was picked with ``make lms-study``, which runs the bit-exact
 model on the plant at 18 dB with the head halfway between two bins (see the
-LMS section of the interface specification for the result).
+LMS section of the interface specification for the result). Synthesized
+alone (``make synth SRDC_TOP=srdc_eq_lms SRDC_FILELIST=srdc_eq2d.f``), the
+LMS unit is about 43,000 cells and 5,750 um2 and meets 600 MHz at the slow
+corner with 203 ps to spare. Its worst path runs from the segment header
+through the bank compare of a restart into the working copy, timed from an
+input port with 500 ps of input delay. Most of its area is the sixteen update
+slots. The whole equalizer has not been synthesized again with it.
 
 Joint detector
 --------------

@@ -171,7 +171,7 @@ Descriptors
        is 0.
    * - ``lms_en``
      - 1
-     - Enables LMS adaptation for the sector.
+     - Enables LMS adaptation of the equalizer for the sector (`LMS`_).
    * - ``last``
      - 1
      - Last sector of a read.
