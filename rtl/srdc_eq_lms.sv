@@ -116,39 +116,39 @@ module srdc_eq_lms
   end
 
   // Beat in the window
-  logic w_valid_q;
-  logic w_upd_q;
-  logic [LmsNumW-1:0] w_num_q;
-  logic [LmsEpochW-1:0] w_epoch_q;
-  logic w_erased;
-  logic w_updates;
+  logic window_valid_q;
+  logic window_update_q;
+  logic [LmsNumW-1:0] window_num_q;
+  logic [LmsEpochW-1:0] window_epoch_q;
+  logic window_erased;
+  logic window_updates;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      w_valid_q <= 1'b0;
+      window_valid_q <= 1'b0;
     end else if (flush_i) begin
-      w_valid_q <= 1'b0;
+      window_valid_q <= 1'b0;
     end else begin
-      w_valid_q <= shift_beat;
+      window_valid_q <= shift_beat;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (shift_beat) begin
-      w_upd_q   <= lms_en && body;
-      w_num_q   <= num;
-      w_epoch_q <= restart ? epoch_q + 1'b1 : epoch_q;
+      window_update_q <= lms_en && body;
+      window_num_q <= num;
+      window_epoch_q <= restart ? epoch_q + 1'b1 : epoch_q;
     end
   end
 
   always_comb begin
-    w_erased = 1'b0;
+    window_erased = 1'b0;
     for (int c = 0; c < WinCols; c++) begin
-      w_erased = w_erased || win_i[c].erase;
+      window_erased = window_erased || win_i[c].erase;
     end
   end
 
-  assign w_updates = w_valid_q && w_upd_q && !w_erased;
+  assign window_updates = window_valid_q && window_update_q && !window_erased;
 
   // Side data alongside the FIR's product and adder stages
   logic [SideStages-1:0] side_valid_q;
@@ -156,14 +156,14 @@ module srdc_eq_lms
   lms_side_t side_in;
 
   always_comb begin
-    side_in.upd   = w_upd_q && !w_erased;
-    side_in.num   = w_num_q;
-    side_in.epoch = w_epoch_q;
+    side_in.update = window_update_q && !window_erased;
+    side_in.num = window_num_q;
+    side_in.epoch = window_epoch_q;
     for (int l = 0; l < NumLanes; l++) begin
       for (int c = 0; c < LmsXSpan; c++) begin
         logic signed [SampleW-1:0] x;
         x = (l == 0) ? win_i[LmsXLo+c].lane0 : win_i[LmsXLo+c].lane1;
-        side_in.xsgn[l][c] = {x[SampleW-1], |x};
+        side_in.x_sign[l][c] = {x[SampleW-1], |x};
       end
     end
   end
@@ -174,7 +174,7 @@ module srdc_eq_lms
     end else if (flush_i) begin
       side_valid_q <= '0;
     end else begin
-      side_valid_q <= {side_valid_q[SideStages-2:0], w_valid_q};
+      side_valid_q <= {side_valid_q[SideStages-2:0], window_valid_q};
     end
   end
 
@@ -233,7 +233,7 @@ module srdc_eq_lms
   y_t [ColsPerBeat-1:0][NumTracks-1:0] l2_y_q;
   isi_t [NumTracks-1:0][SliceStates-1:0] l2_isi_q;
   tap_t [NumTracks-1:0] l2_h0_q;
-  logic [ColsPerBeat-1:0][NumTracks-1:0][SliceStates-1:0] l2_cmp_q;
+  logic [ColsPerBeat-1:0][NumTracks-1:0][SliceStates-1:0] l2_above_q;
   logic [NcolW-1:0] l2_ncol_q;
   logic l2_sos_q;
   logic l2_conv_q;
@@ -244,7 +244,7 @@ module srdc_eq_lms
       for (int i = 0; i < ColsPerBeat; i++) begin
         for (int t = 0; t < NumTracks; t++) begin
           for (int v = 0; v < SliceStates; v++) begin
-            l2_cmp_q[i][t][v] <= ErrW'(l1_y_q[i][t]) >= ErrW'(l1_isi_q[t][v]);
+            l2_above_q[i][t][v] <= ErrW'(l1_y_q[i][t]) >= ErrW'(l1_isi_q[t][v]);
           end
         end
       end
@@ -280,8 +280,8 @@ module srdc_eq_lms
     s = l2_sos_q ? l2_init_q : slice_state_q;
     for (int i = 0; i < ColsPerBeat; i++) begin
       chain_state[i] = s;
-      chain_dec[i][0] = l2_cmp_q[i][0][s];
-      chain_dec[i][1] = l2_conv_q ? 1'b0 : l2_cmp_q[i][1][s];
+      chain_dec[i][0] = l2_above_q[i][0][s];
+      chain_dec[i][1] = l2_conv_q ? 1'b0 : l2_above_q[i][1][s];
       s = {s[1:0], chain_dec[i][1], chain_dec[i][0]};
     end
     chain_next = s;
@@ -311,7 +311,7 @@ module srdc_eq_lms
   // Error signs, zero past the last column and on track 1 in conventional mode
   logic l4_valid_q;
   lms_side_t l4_side_q;
-  sgn_t [ColsPerBeat-1:0][NumTracks-1:0] l4_esgn_q;
+  sgn_t [ColsPerBeat-1:0][NumTracks-1:0] l4_err_sign_q;
 
   always_ff @(posedge clk_i) begin
     if (l3_valid_q) begin
@@ -321,9 +321,9 @@ module srdc_eq_lms
           e = ErrW'(l3_y_q[i][t]) - ErrW'(l3_isi_q[t][l3_state_q[i]])
               - (l3_dec_q[i][t] ? ErrW'(l3_h0_q[t]) : -ErrW'(l3_h0_q[t]));
           if (i >= 32'(l3_ncol_q) || (t == 1 && l3_conv_q)) begin
-            l4_esgn_q[i][t] <= '0;
+            l4_err_sign_q[i][t] <= '0;
           end else begin
-            l4_esgn_q[i][t] <= {e[ErrW-1], |e};
+            l4_err_sign_q[i][t] <= {e[ErrW-1], |e};
           end
         end
       end
@@ -361,7 +361,7 @@ module srdc_eq_lms
           lms_step_t sum;
           sum = '0;
           for (int i = 0; i < ColsPerBeat; i++) begin
-            sum = sum + LmsStepW'(l4_esgn_q[i][t] * l4_side_q.xsgn[l][i+EqTaps-1-k]);
+            sum = sum + LmsStepW'(l4_err_sign_q[i][t] * l4_side_q.x_sign[l][i+EqTaps-1-k]);
           end
           step[(t*NumLanes+l)*EqTaps+k] = sum;
         end
@@ -369,7 +369,7 @@ module srdc_eq_lms
     end
   end
 
-  assign write = l4_valid_q && l4_side_q.upd && (l4_side_q.epoch == epoch_q) && !restart;
+  assign write = l4_valid_q && l4_side_q.update && (l4_side_q.epoch == epoch_q) && !restart;
 
   always_ff @(posedge clk_i) begin
     if (write) begin
@@ -392,15 +392,15 @@ module srdc_eq_lms
         slot_valid_q[l4_side_q.num] <= 1'b1;
         inflight_q[l4_side_q.num]   <= 1'b0;
       end
-      if (w_updates && w_epoch_q == epoch_q) begin
-        inflight_q[w_num_q] <= 1'b1;
+      if (window_updates && window_epoch_q == epoch_q) begin
+        inflight_q[window_num_q] <= 1'b1;
       end
     end
   end
 
   `SRDC_ASSERT(SideMatchesFir, side_valid_q[SideStages-1] == (eq_valid_i && !eq_hdr_i.empty),
                clk_i, rst_ni)
-  `SRDC_ASSERT(WindowBeatMatches, w_valid_q |-> win_valid_i, clk_i, rst_ni)
+  `SRDC_ASSERT(WindowBeatMatches, window_valid_q |-> win_valid_i, clk_i, rst_ni)
   `SRDC_ASSERT(UpdateArrivesInTime, (shift_beat && !restart) |-> !inflight_q[num], clk_i, rst_ni)
   `SRDC_ASSERT(SlotFreeOnWrite, write |-> !slot_valid_q[l4_side_q.num], clk_i, rst_ni)
   `SRDC_ASSERT(NoApplyOnWrittenSlot, (write && apply) |-> (num != l4_side_q.num), clk_i, rst_ni)

@@ -59,10 +59,10 @@ package srdc_eq_pkg;
 
   // What an LMS beat carries from the FIR window to its update
   typedef struct packed {
-    logic upd;
+    logic update;
     logic [LmsNumW-1:0] num;
     logic [LmsEpochW-1:0] epoch;
-    sgn_t [NumLanes-1:0][LmsXSpan-1:0] xsgn;
+    sgn_t [NumLanes-1:0][LmsXSpan-1:0] x_sign;
   } lms_side_t;
   typedef target_t [NumTracks-1:0] target_pair_t;
 

@@ -531,7 +531,7 @@ def check(name, out_path):
         for r, (g, w) in enumerate(zip(coefs, trace)):
             if list(g) != [int(v) for v in w]:
                 problems.append("coef")
-                print(f"{name}: coefficients of beat {r} differ\n  got  {g}\n  want {list(w)}")
+                print(f"{name}: coefficients of beat {r} differ\n  got  {g}\n  want {[int(v) for v in w]}")
                 break
         if problems:
             return 1

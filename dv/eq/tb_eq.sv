@@ -136,7 +136,7 @@ module tb_eq;
   initial dump_coefs = $test$plusargs("coefs");
 
   always @(posedge clk) begin
-    if (dump_coefs && rst_n && !flush && dut.u_lms.w_valid_q) begin
+    if (dump_coefs && rst_n && !flush && dut.u_lms.window_valid_q) begin
       $fwrite(out_fd, "K");
       for (int c = 0; c < NumCoefs; c++) begin
         $fwrite(out_fd, " %0d", sx(16'(dut.u_lms.coef_o[c]), CoefW));
