@@ -36,6 +36,17 @@ Farrow filter. It finds the sync mark, then assembles columns into beats of
 four columns numbered from the sector's first data column. The exact
 arithmetic is in the interface specification.
 
+The loop integrator is not cleared between the sectors of a read. The
+preamble left after a sector starts is too short to learn a 0.1% frequency
+offset behind the 12-clock loop delay, and in conventional mode the detector
+on data is too noisy to pull it in before the phase drifts past half a
+sample. So each run takes over the frequency that the previous one learned.
+The snapshot is taken when the new run starts at the input, while the last
+errors of the old run are still in the loop pipeline, because those are
+processed with the new sector's mode and gains. A reset, an abort or a
+descriptor with ``last`` clears it, since the next read may be on another
+track.
+
 Equalizer and banks
 -------------------
 

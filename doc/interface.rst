@@ -1350,8 +1350,10 @@ not frozen, and ``E' = 0`` otherwise, the loop at clock ``q`` is
                 2^22, 2^24 - 1)
    I    = I if hold else clamp(I + floor(E' * 2^16 / 2^ki), -2^29, 2^29 - 1)
 
-``I`` is the integrator (LSB = ``2^-30`` samples), 0 at ``qv``. ``T(q)`` uses
-``I`` before the update of clock ``q``. Acquisition lasts ``acq_len`` clocks
+``I`` is the integrator (LSB = ``2^-30`` samples). ``T(q)`` uses ``I`` before
+the update of clock ``q``, except in the first 12 clocks of the run
+(``q - qv < 12``), before the first error arrives, where
+``T(q) = clamp(nco_step, 2^22, 2^24 - 1)``. Acquisition lasts ``acq_len`` clocks
 of errors from the run start, and then the tracking gains take over. They
 narrow in two gears, at 8 and 32 times ``acq_len``, each of which halves the
 proportional gain and quarters the integral gain, so the damping stays the
@@ -1366,9 +1368,43 @@ per clock.
 
 The detector gain on the 2T preamble is about ten times its gain on random
 data, so the acquisition shifts are chosen for the preamble and the
-tracking shifts for data. The reset values (``kp`` 7 and ``ki`` 7 in
-acquisition, ``kp`` 6 and ``ki`` 7 in tracking, 96 clocks of acquisition)
-pull in a 0.1% frequency offset within the first tracking gear.
+tracking shifts for data. The reset values are ``kp`` 7 and ``ki`` 7 in
+acquisition, ``kp`` 6 and ``ki`` 7 in tracking and 96 clocks of acquisition.
+
+Frequency carried between sectors
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The writer-to-ADC frequency offset is the same for every sector of a read,
+so a run starts from the integrator that the previous run left. ``I`` is 0
+at ``qv`` only for the first run after reset or ``flush_i``, for the first
+run after ``sec_abort_i`` and for the run after a sector whose descriptor had
+``last`` set. Otherwise the run starts from the previous run's ``I`` as it
+was after the update with the error of its clock
+
+.. code-block:: text
+
+   m = min(qe + 20, qn - 19)
+
+where ``qe`` is the previous sector's extent end and ``qn`` the sector clock,
+counted in the previous sector, in which the new run starts (its ``qv``). A
+run goes on past ``qe`` until ``sec_end_o``, so clocks ``qe + 1`` to
+``qe + 20`` get instants, errors and loop updates exactly as above, but no
+columns, sync search or slips. For example, a back-to-back sector whose
+context is valid when it starts has ``qn = qe + 21`` and takes ``I`` after
+the error of clock ``qe + 2``. The later errors of the previous run are
+still in the pipeline at that point and do not reach the new run.
+
+We carry the frequency because the preamble is too short to learn it. A
+sector that starts 82 samples into a 256-column preamble has about 56 clocks
+of preamble, and with the 12-clock loop delay the phase pull-in uses most of
+them, so the integrator learns the offset on data. In conventional mode the
+detector on data is weak: with the strong-sample rule its slope is about 36
+per sample of phase error and clock, against a noise of 36 per clock. The
+tracking loop then pulls a 0.1% offset in only slowly, and in some sectors
+the phase runs past half a sample first. A sector that takes the learned
+frequency over starts with the drift already cancelled. The first sector of
+a read still learns the offset from zero, so a long conventional sector at
+the start of a read can still lose lock at 0.1% offset.
 
 Sync-mark search
 ~~~~~~~~~~~~~~~~

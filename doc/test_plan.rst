@@ -59,7 +59,10 @@ Unit testbenches
        mark at every sample position of a clock, sync miss, abort in the data
        and before the mark, restart right after an abort, late context, no
        slot and retire, asperities on the used and on the unused reader,
-       phase step, resets.
+       phase step, resets. Every back-to-back pair checks the loop
+       integrator handed from one sector to the next. ``slip`` jumps the
+       phase by 0.55 of a column in the data and expects at least one
+       counted slip.
 
 Top-level tests
 ---------------
@@ -69,6 +72,8 @@ Top-level tests
 with the model and also checks, without the model, one packet per sector in
 order, column counts, the bit error rate against the written bits, the
 AXI4-Stream rules and the latency from a column's last sample to its beat.
+Where a test reads status records, their loop slip counts are compared with
+the model's.
 
 .. list-table::
    :header-rows: 1
@@ -117,7 +122,14 @@ AXI4-Stream rules and the latency from a column's last sample to its beat.
        the asperity, against the relock rule of the specification.
    * - ``throughput``
      - 16 back-to-back 4 KiB sectors mixing all modes at their highest
-       rates, 0.1% frequency offset, ready dropped for 10% of cycles.
+       rates, 0.1% frequency offset, ready dropped for 10% of cycles. The
+       32,768-column conventional sectors late in the read check that the
+       carried loop frequency holds lock. Seeds 18, 25 and 26 are long runs.
+   * - ``slip``
+     - Three dual-reader sectors with a 0.55-column phase jump in the middle
+       one. Reads the status records and expects at least one loop slip in
+       that sector and none in the others. Bits are not checked, since the
+       jumped sector can decode one column off.
 
 Planned cases
 -------------

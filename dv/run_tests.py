@@ -26,16 +26,16 @@ TB_FILES = [
 
 # Tests that may fail without failing the run, each with its reason, by name or by name and seed
 KNOWN_ISSUES = {
-    "throughput 17": "the timing loop loses lock in the 32,768-column conventional sector of tag "
-                     "268 at 0.1% frequency offset (errors grow from column 400 and reach one half "
-                     "by column 1,000). The output matches the model, so the loop gains are at "
-                     "fault and not the RTL.",
+    "slip": "a forced loop slip is not counted: the slip rule of the specification (a run of "
+            "slip_len clocks with |E| above 4 * slip_thresh) never fires, because the timing "
+            "error looks the same locked and slipping.",
 }
 
 # Status bits that a cut packet may add to what the model expects: TRUNCATED, OVERFLOW, FLUSHED,
 # NO_SLOT and ABANDONED, which depend on backpressure and pipeline timing the model does not see
 ST_TRUNCATED = 1 << 2
 ST_FLUSHED = 1 << 5
+ST_NO_SLOT = 1 << 6
 CUT_STATUS = ST_TRUNCATED | (1 << 3) | ST_FLUSHED | (1 << 6) | (1 << 7)
 REG_CTRL = 0x0008
 
@@ -154,7 +154,7 @@ def reset_outcome(folder):
     records = folder / "records.txt"
     if records.exists():
         for line in records.read_text().splitlines():
-            tag, status, _ = (int(v) for v in line.split())
+            tag, status = (int(v) for v in line.split()[:2])
             if status & ST_FLUSHED:
                 flushed.add(tag)
     resets = 0
@@ -162,6 +162,25 @@ def reset_outcome(folder):
         _, addr, data = line.split()
         resets += int(addr, 16) & 0xFFFC == REG_CTRL and int(data, 16) & 1
     return flushed, resets
+
+
+def compare_slips(folder):
+    """Loop slips of every status record read in the test against the model."""
+    records = folder / "records.txt"
+    expected = folder / "expected_slips.txt"
+    if not records.exists():
+        return []
+    if not expected.exists():
+        return ["the model wrote no loop slip counts"]
+    want = dict(tuple(int(v) for v in line.split()) for line in expected.read_text().splitlines() if line)
+    problems = []
+    for line in records.read_text().splitlines():
+        tag, status, _, slips = (int(v) for v in line.split())
+        if status & (ST_FLUSHED | ST_NO_SLOT) or tag not in want:
+            continue
+        if slips != want[tag]:
+            problems.append(f"tag {tag}: {slips} loop slips, model {want[tag]}")
+    return problems
 
 
 def closed_by_reset(got, want):
@@ -261,6 +280,9 @@ def run_checks(test, binary, banks_info, args):
                               flushed, resets)
         if differences:
             problems.append("model: " + "; ".join(differences[:3]))
+    slips = compare_slips(folder)
+    if slips:
+        problems.append("records: " + "; ".join(slips[:3]))
     if problems:
         return False, "; ".join(problems)
     return True, summary

@@ -40,6 +40,7 @@ package srdc_fe_pkg;
     logic run_start;
     logic run;
     logic aborted;
+    logic fresh;
     logic [GenW-1:0] gen;
   } mark_t;
 

@@ -96,6 +96,21 @@ module srdc_timing
   assign run = run_start || (active_q && latched_q && !sec_start_i && !sec_abort_i);
   assign abort_mark = sec_abort_i && active_q && latched_q;
 
+  // The loop integrator runs on from the previous sector of the read. It starts from zero after
+  // a reset, an abort or a sector whose descriptor had LAST, because the next read may be on
+  // another track with another frequency offset.
+  logic fresh_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q <= 1'b1;
+    end else if (flush_i || sec_abort_i) begin
+      fresh_q <= 1'b1;
+    end else if (run_start) begin
+      fresh_q <= sec_ctx_i.desc.last;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q  <= 1'b0;
@@ -152,6 +167,7 @@ module srdc_timing
           run_start: run_start,
           run: run,
           aborted: abort_mark,
+          fresh: fresh_q,
           gen: sec_start_i ? gen_q + 1'b1 : gen_q
       };
   assign ing_cfg_o = cfg_q;
@@ -404,6 +420,8 @@ module srdc_timing
       .flush_i    (flush_i),
       .run_i      (side_y.mark.run),
       .run_start_i(side_y.mark.run_start),
+      .fresh_i    (side_y.mark.fresh),
+      .take_i     (run_start),
       .valid_i    (valid_y),
       .y_i        (y0_y),
       .y1_i       (y1_y),

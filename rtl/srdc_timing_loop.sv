@@ -5,7 +5,8 @@
 // the error into the NCO step, acquisition gains first and tracking gains
 // after acq_len clocks, and the step is clamped to at least one sample so no
 // clock needs a fifth instant. The error of clock m sets the step of clock
-// m + 12, and a long run of large errors counts as a loop slip.
+// m + 12. The integrator carries over to the next sector of a read, and a
+// long run of large errors counts as a loop slip.
 module srdc_timing_loop
   import srdc_pkg::*;
   import srdc_fe_pkg::*;
@@ -15,6 +16,8 @@ module srdc_timing_loop
     input  logic                                  flush_i,
     input  logic                                  run_i,
     input  logic                                  run_start_i,
+    input  logic                                  fresh_i,
+    input  logic                                  take_i,
     input  logic    [SamplesPerClk-1:0]           valid_i,
     input  sample_t [SamplesPerClk-1:0]           y_i,
     input  sample_t [SamplesPerClk-1:0]           y1_i,
@@ -103,7 +106,7 @@ module srdc_timing_loop
   // Clock error, gains and shifted terms
   logic signed [TermW-1:0] term_q [SamplesPerClk];
   logic signed [TermW-1:0] term1_q[SamplesPerClk];
-  logic live_q, dual_q, conv_q, first_q, frozen_q;
+  logic live_q, dual_q, conv_q, first_q, fresh_q, frozen_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -111,18 +114,21 @@ module srdc_timing_loop
       dual_q   <= 1'b0;
       conv_q   <= 1'b0;
       first_q  <= 1'b0;
+      fresh_q  <= 1'b0;
       frozen_q <= 1'b0;
     end else if (flush_i) begin
       live_q   <= 1'b0;
       dual_q   <= 1'b0;
       conv_q   <= 1'b0;
       first_q  <= 1'b0;
+      fresh_q  <= 1'b0;
       frozen_q <= 1'b0;
     end else begin
       live_q   <= run_i;
       dual_q   <= dual_i;
       conv_q   <= conv_i;
       first_q  <= run_start_i;
+      fresh_q  <= run_start_i && fresh_i;
       frozen_q <= |(valid_i & erase_i);
     end
   end
@@ -213,14 +219,30 @@ module srdc_timing_loop
     integ_step_q <= integ_step;
   end
 
-  // Integrator and step, the only single-cycle loop here
-  logic signed [IntegW-1:0] integ_q, integ_use;
+  // Integrator and step, the only single-cycle loop here. A run takes over the integrator as it
+  // was when the run started at the input, before the last errors of the previous run, which
+  // are still in flight then, are integrated with the new sector's mode and gains.
+  logic signed [IntegW-1:0] integ_q, integ_use, carry_q, start_q;
   logic signed [IntegW+1:0] integ_sum;
   logic signed [SumW-1:0] step_sum, step_sum_q;
 
-  assign integ_use = first_loop_q ? '0 : integ_q;
+  assign integ_use = first_loop_q ? start_q : integ_q;
   assign integ_sum = (IntegW + 2)'(integ_use) + integ_step_q;
   assign step_sum  = SumW'({1'b0, cfg_i.nco_step}) + SumW'(integ_use >>> 8) + prop_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carry_q <= '0;
+    end else if (flush_i) begin
+      carry_q <= '0;
+    end else if (take_i) begin
+      carry_q <= integ_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    start_q <= fresh_q ? '0 : carry_q;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

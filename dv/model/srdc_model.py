@@ -391,6 +391,9 @@ SLICE_LEVEL = 48
 STRONG_LEVEL = 24
 INGRESS_DELAY = 7
 LOOP_DELAY = 12
+END_LATENCY = 20
+RUN_TAIL = 20
+CARRY_LAG = 19
 PHASE_ONE = 1 << 22
 PHASE_WRAP = 1 << 24
 INTEG_MAX = (1 << 29) - 1
@@ -526,15 +529,27 @@ def sync_word(bits, k, srtr):
     return word
 
 
-def frontend_sector(afe, cfg, mode, length, qv=0, qa=None):
+def carry_integ(fe, next_run):
+    """Loop integrator that a run starting in sector clock next_run (of the
+    sector fe) takes over, or None if that sector's run ended early."""
+    if not fe.get("complete") or fe["qe"] is None:
+        return None
+    last = min(fe["qe"] + RUN_TAIL, next_run - CARRY_LAG)
+    known = [c for c in fe["learned"] if c <= last]
+    return fe["learned"][max(known)] if known else fe["integ0"]
+
+
+def frontend_sector(afe, cfg, mode, length, qv=0, qa=None, integ0=0):
     """Timing recovery, sync search and column assembly of one sector.
 
     afe holds the sector's samples of both readers from sector clock 0,
     [2, clocks, 4], with enough clocks to cover the sector's extent. qa is
-    the sector clock of an abort, if any. Returns the lane columns -8 .. L-1
-    (L counts the complete columns), their erasure flags, the status, the
-    extent end qe, every recovered instant as (n, mu) and, per sector clock,
-    the NCO step and the timing error.
+    the sector clock of an abort, if any, and integ0 the loop integrator at
+    the run start. Returns the lane columns -8 .. L-1 (L counts the complete
+    columns), their erasure flags, the status, the extent end qe, every
+    recovered instant as (n, mu), per sector clock the NCO step and the
+    timing error, and the integrator after each error clock of the run's end
+    (see carry_integ).
     """
     mode = norm_mode(mode)
     srtr = mode == MODE_SRTR
@@ -551,7 +566,8 @@ def frontend_sector(afe, cfg, mode, length, qv=0, qa=None):
     slips = 0
     run = 0
     phase = 0
-    integ = 0
+    integ = integ0
+    learned = {}
     errors = {}
     frozen_t = {}
     steps = {}
@@ -563,11 +579,8 @@ def frontend_sector(afe, cfg, mode, length, qv=0, qa=None):
     nominal = ((cfg["preamble_len"] + 16 + length) * spc * cfg["nco_step"]) >> 22
     miss_end = max(-(-max(nominal, win_hi) // 4) - 1, qv)
 
-    for q in range(qv, stop):
-        if qe is not None and q > qe:
-            break
-
-        # Loop filter
+    def loop_filter(q):
+        nonlocal integ
         late = q - LOOP_DELAY
         err = errors[late] if late >= qv and not frozen_t[late] else 0
         since = late - qv
@@ -576,10 +589,22 @@ def frontend_sector(afe, cfg, mode, length, qv=0, qa=None):
         gear = 0 if since < 8 * cfg["acq_len"] else 1 if since < 32 * cfg["acq_len"] else 2
         kp = cfg["acq_kp_shift"] if acq else min(15, cfg["trk_kp_shift"] + gear)
         ki = cfg["acq_ki_shift"] if acq else min(15, cfg["trk_ki_shift"] + 2 * gear)
-        step = cfg["nco_step"] + (integ >> 8) + ((err << 14) >> kp)
-        step = min(PHASE_WRAP - 1, max(PHASE_ONE, step))
+        # The NCO runs at nco_step alone until the first error arrives, also with a carried integrator
+        step = cfg["nco_step"] + ((integ >> 8) if late >= qv else 0) + ((err << 14) >> kp)
         if not hold:
             integ = min(INTEG_MAX, max(-INTEG_MAX - 1, integ + ((err << 16) >> ki)))
+        if late >= qv:
+            learned[late] = integ
+        return min(PHASE_WRAP - 1, max(PHASE_ONE, step))
+
+    q = qv - 1
+    for q in range(qv, stop):
+        # The run goes on until sec_end_o, so the integrator also learns from those clocks
+        tail = qe is not None and q > qe
+        if tail and q > qe + RUN_TAIL:
+            q -= 1
+            break
+        step = loop_filter(q)
         steps[q] = step
 
         # Instants of this clock
@@ -603,7 +628,8 @@ def frontend_sector(afe, cfg, mode, length, qv=0, qa=None):
             y[1].append(y1)
             f[0].append(f0)
             f[1].append(f1)
-            instants.append((n, mu))
+            if not tail:
+                instants.append((n, mu))
             clock_of.append(q)
             bits.append(1 if y0 >= 0 else 0)
             if k > 0:
@@ -612,7 +638,7 @@ def frontend_sector(afe, cfg, mode, length, qv=0, qa=None):
             all_late &= n >= win_hi
 
             # Sync-mark search
-            if ks is None and not closed and win_lo <= n < win_hi:
+            if ks is None and not closed and not tail and win_lo <= n < win_hi:
                 miss = (sync_word(bits, k, srtr) ^ cfg["sync_pattern"]) & cfg["sync_mask"]
                 if bin(miss).count("1") <= cfg["sync_tol"]:
                     ks = k
@@ -624,7 +650,7 @@ def frontend_sector(afe, cfg, mode, length, qv=0, qa=None):
         frozen_t[q] = frozen
 
         # Loop slips
-        if cfg["slip_len"] and not frozen and q - qv >= cfg["acq_len"]:
+        if cfg["slip_len"] and not tail and not frozen and q - qv >= cfg["acq_len"]:
             run = run + 1 if abs(total) > 4 * cfg["slip_thresh"] else 0
             if run == cfg["slip_len"]:
                 slips += 1
@@ -643,7 +669,15 @@ def frontend_sector(afe, cfg, mode, length, qv=0, qa=None):
         raise ValueError("the stimulus ends inside the sector's extent")
     status = 0
     aborted = qa is not None and (qe is None or qa <= qe)
-    trace = {"slips": slips, "qe": qe, "instants": instants, "steps": steps, "errors": errors, "frozen": frozen_t}
+
+    # Errors still in the loop pipeline at the end of the run
+    complete = aborted or q == qe + RUN_TAIL
+    if complete and not aborted:
+        for late_q in range(q + 1, q + 1 + LOOP_DELAY):
+            loop_filter(late_q)
+    tail = {c: learned[c] for c in learned if qe is not None and c > qe - 2 * LOOP_DELAY}
+    trace = {"slips": slips, "qe": qe, "instants": instants, "steps": steps, "errors": errors, "frozen": frozen_t,
+             "integ0": integ0, "learned": tail, "complete": complete}
     if ks is None:
         status |= ST_SYNC_MISS if closed or not aborted else 0
         status |= ST_TRUNCATED if aborted else 0
@@ -875,19 +909,23 @@ def extent_estimate(desc, cfg):
 
 
 def run_frontend(afe, sector, qa=None):
-    """Front end of a paired sector, with more AFE clocks if its extent
-    runs past the first guess."""
+    """Front end of a paired sector, with more AFE clocks if its run goes
+    past the first guess."""
     desc = sector["desc"]
     start = sector["start"]
     clocks = extent_estimate(desc, sector["cfg"]) + sector["qv"]
     while True:
         chunk = afe[:, start : start + clocks]
         try:
-            return frontend_sector(chunk, sector["cfg"], desc["mode"], desc["length"], sector["qv"], qa)
+            fe = frontend_sector(chunk, sector["cfg"], desc["mode"], desc["length"], sector["qv"], qa, sector["integ0"])
         except ValueError:
             if start + clocks >= afe.shape[1]:
                 raise
             clocks *= 2
+            continue
+        if fe["complete"] or start + clocks >= afe.shape[1]:
+            return fe
+        clocks *= 2
 
 
 def sequence(afe, gate, descs, writes):
@@ -904,6 +942,8 @@ def sequence(afe, gate, descs, writes):
     after_last = False
     gate_prev = True
     last_abort = None
+    # The run whose loop integrator the next run takes over, None after an abort, a reset or LAST
+    carry = {"sector": None}
 
     def retire(desc, status):
         packets.append({"desc": desc, "status": status, "retired": True})
@@ -918,8 +958,12 @@ def sequence(afe, gate, descs, writes):
             raise NotImplementedError(f"sector {desc['tag']}: LMS adaptation is not modelled")
         if desc["bank_auto"]:
             raise NotImplementedError(f"sector {desc['tag']}: automatic bank selection is not modelled")
+        before = carry["sector"]
+        integ = carry_integ(before["fe"], valid - before["start"]) if before else None
+        sector["integ0"] = integ or 0
         sector["fe"] = run_frontend(afe, sector)
-        sector["end"] = sector["start"] + sector["fe"]["qe"] + 20
+        sector["end"] = sector["start"] + sector["fe"]["qe"] + END_LATENCY
+        carry["sector"] = None if desc["last"] else sector
         packets.append(sector)
 
     for t in range(afe.shape[1]):
@@ -931,6 +975,8 @@ def sequence(afe, gate, descs, writes):
         # Datapath reset. Every sector paired so far keeps its packet here, and the comparison
         # drops those the block reports FLUSHED and takes the one open at the port as cut.
         flushing = regs.flush_at is not None and regs.flush_at <= t < regs.flush_at + FLUSH_GUARD
+        if t == regs.flush_at:
+            carry["sector"] = None
         if t == regs.flush_at and current is not None:
             if current["desc"] is None:
                 claims.append("late")
@@ -949,6 +995,7 @@ def sequence(afe, gate, descs, writes):
             ends = current.get("end") == t
             if fell and not ends:
                 last_abort = t + 1
+                carry["sector"] = None
                 if current["desc"] is None:
                     claims.append("late")
                 else:
@@ -1023,6 +1070,10 @@ def run(directory):
         for sector in packets:
             for beat in sector_packet(sector):
                 handle.write(format_beat(beat) + "\n")
+    with open(f"{directory}/expected_slips.txt", "w") as handle:
+        for sector in packets:
+            if not sector["retired"]:
+                handle.write(f"{sector['desc']['tag']} {sector['fe']['slips']}\n")
 
 
 # Command line

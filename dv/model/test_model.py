@@ -911,3 +911,36 @@ def test_datapath_reset_while_a_sector_waits_for_its_descriptor():
     descs = [descriptor(400, 30, last=0), descriptor(401, 31, last=1)]
     packets = model.sequence(afe, gate, descs, [(200, 0x0008, 1)])
     assert [(p["desc"]["tag"], p["status"]) for p in packets] == [(30, model.ST_DESC_LATE), (31, model.ST_ABANDONED)]
+
+
+def test_loop_integrator_is_carried_within_a_read():
+    rng = np.random.default_rng(5)
+    afe = rng.integers(-60, 60, (2, 2400, 4))
+    gate = gate_window(2400, 100, 2350)
+    descs = [descriptor(3, 1, last=0), descriptor(4, 2, last=1), descriptor(5, 3, last=1)]
+    gate[1600:1700] = False
+    packets = model.sequence(afe, gate, descs, [])
+    first, second, third = packets
+    assert first["integ0"] == 0
+    assert first["fe"]["learned"]
+
+    # Back to back, so the second run takes I after the error of clock qe + 2
+    qn = second["start"] + second["qv"] - first["start"]
+    assert qn == first["fe"]["qe"] + 21
+    expected = model.carry_integ(first["fe"], qn)
+    assert expected == first["fe"]["learned"][first["fe"]["qe"] + 2] != 0
+    assert second["integ0"] == expected
+
+    # The second descriptor had LAST, so the next read starts from zero
+    assert third["integ0"] == 0
+
+
+def test_carried_integrator_sets_the_step_after_the_first_error():
+    rng = np.random.default_rng(6)
+    afe = rng.integers(-60, 60, (2, 400, 4))
+    cfg = dict(model.FE_RESET, gain_shift=0)
+    out = model.frontend_sector(afe, cfg, 2, 100, integ0=256 * 1000)
+    steps = out["steps"]
+    assert all(steps[q] == cfg["nco_step"] for q in range(model.LOOP_DELAY))
+    # The integrator holds in the first half of acquisition
+    assert steps[model.LOOP_DELAY] == cfg["nco_step"] + 1000 + ((out["errors"][0] << 14) >> cfg["acq_kp_shift"])

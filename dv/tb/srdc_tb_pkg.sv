@@ -122,6 +122,9 @@ package srdc_tb_pkg;
     real start_lag = 82.0;  // ADC samples from the preamble start to the gate rise
     bit [15:0] sync_pattern = 16'h0000;
     asperity_t asperities[$];
+    // One phase jump of the media under the reader, to force a loop slip
+    int jump_col = -1;
+    real jump_cols = 0.0;
     random_source rand_media;
     random_source rand_noise;
 
@@ -258,7 +261,12 @@ package srdc_tb_pkg;
         end
       end
       while (pos < real'(total_cols - PulseReach - 2)) begin
-        real clock_pos = pos;
+        real clock_pos;
+        if (jump_col >= 0 && pos >= real'(jump_col)) begin
+          pos += jump_cols;
+          jump_col = -1;
+        end
+        clock_pos = pos;
         byte r0[4];
         byte r1[4];
         int clock = sample / 4;

@@ -1,6 +1,7 @@
 // Register programming, included in srdc_tb_top
 
 bit apb_error;
+int record_slips[int];
 int refused_writes;
 localparam int ShadowWaitLimit = 20000;
 
@@ -97,7 +98,8 @@ task automatic read_records();
       $error("FLUSHED record of tag %0d has counters set", tag);
       errors++;
     end
-    $fwrite(records_fd, "%0d %0d %0d\n", tag, status, words[1][15:0]);
+    $fwrite(records_fd, "%0d %0d %0d %0d\n", tag, status, words[1][15:0], words[2][15:0]);
+    record_slips[tag] = int'(words[2][15:0]);
     packet_check.note_record(tag, status, int'(words[1][15:0]));
   end
 endtask

@@ -620,6 +620,31 @@ task automatic test_dp_reset_late();
   end
 endtask
 
+// A half-column phase jump in the middle of the second of three sectors. The jumped sector
+// decodes one column off after a slip, so its bits are not checked, but its status record must
+// count the slip and the others none.
+task automatic test_slip();
+  read_plan read;
+  checker_setup();
+  packet_check.check_bits = 0;
+  read = new_read(ModeDual, '{4096, 4096, 4096});
+  plant.write_media(reads);
+  plant.jump_col  = read.sectors[1].data_col + 2048;
+  plant.jump_cols = 0.55;
+  run_reads();
+  read_records();
+  foreach (read.sectors[s]) begin
+    int tag = read.sectors[s].tag;
+    if (!record_slips.exists(tag)) begin
+      $error("no status record for tag %0d", tag);
+      errors++;
+    end else if (s == 1 ? record_slips[tag] < 1 : record_slips[tag] != 0) begin
+      $error("tag %0d counts %0d loop slips", tag, record_slips[tag]);
+      errors++;
+    end
+  end
+endtask
+
 // Sixteen 4 KiB sectors mixing modes at their highest rates
 task automatic test_throughput();
   read_plan read = new();
@@ -675,6 +700,7 @@ task automatic run_test();
     "dp_reset": test_dp_reset();
     "dp_reset_late": test_dp_reset_late();
     "throughput": test_throughput();
+    "slip": test_slip();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
 endtask

@@ -57,17 +57,23 @@ def compare(run_dir):
     sectors = read_sectors(run_dir)
     beats = read_beats(run_dir)
     failures = []
-    for s in sectors:
+    # The testbench never sets LAST, so the loop integrator runs on from sector to sector until
+    # an abort or a reset
+    integ = 0
+    for n, s in enumerate(sectors):
         idx = s["sector"]
         start = s["start"]
-        if s["cut"]:
-            continue
         qa = s["abort"] if s["abort"] >= 0 else None
-        if qa is not None and qa <= s["ctx"]:
+        if s["cut"] or (qa is not None and qa <= s["ctx"]):
+            integ = 0
             continue
         stop = start + (qa + 64 if qa is not None else s["end"] - start + 64)
         exp = model.frontend_sector(afe[:, start:stop, :], s["cfg"], s["mode"], s["length"],
-                                    qv=s["ctx"], qa=qa)
+                                    qv=s["ctx"], qa=qa, integ0=integ)
+        integ = 0
+        if qa is None and n + 1 < len(sectors):
+            nxt = sectors[n + 1]
+            integ = model.carry_integ(exp, nxt["start"] + nxt["ctx"] - start) or 0
         got = beats.get(idx, [])
         status = (0 if s["slot"] else ST_NO_SLOT) | exp["status"]
         problems = []

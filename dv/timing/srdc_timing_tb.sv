@@ -733,6 +733,12 @@ module srdc_timing_tb;
         phase_step_clk = 300;
         phase_step = 0.35;
       end
+      "slip": begin
+        // 0.55 of a column, past the point from which the loop pulls back
+        sectors[num_sectors++] = new_sector(ModeDual, 2000, 177);
+        phase_step_clk = 500;
+        phase_step = 0.66;
+      end
       default: begin
         $fatal(1, "unknown test %s", test_name);
       end
@@ -798,8 +804,10 @@ module srdc_timing_tb;
                  sync_found_seen[s]);
         errors++;
       end
-      // Without the integrator hold the acquisition is rough, and only the model counts
-      if (test_name != "no_hold" && lane_checked[s] > 0 && sign_errs[s] * 33 > lane_checked[s])
+      // Without the integrator hold the acquisition is rough, and after a slip the columns are
+      // one off, so only the model counts there
+      if (test_name != "no_hold" && test_name != "slip" && lane_checked[s] > 0 &&
+          sign_errs[s] * 33 > lane_checked[s])
       begin
         $display("ERROR: sector %0d: %0d of %0d slicer signs differ from the written bits", s,
                  sign_errs[s], lane_checked[s]);
@@ -853,6 +861,10 @@ module srdc_timing_tb;
                  late_errs[0]);
         errors++;
       end
+    end
+    if (test_name == "slip" && slips_seen[0] < 1) begin
+      $display("ERROR: the phase jump counted no loop slip");
+      errors++;
     end
     if ((test_name == "slots" || test_name == "retire_abort" || test_name == "abort_restart") &&
         retire_beats != 1) begin
