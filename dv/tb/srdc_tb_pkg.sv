@@ -262,14 +262,14 @@ package srdc_tb_pkg;
       end
       while (pos < real'(total_cols - PulseReach - 2)) begin
         real clock_pos;
+        byte r0[4];
+        byte r1[4];
+        int clock = sample / 4;
         if (jump_col >= 0 && pos >= real'(jump_col)) begin
           pos += jump_cols;
           jump_col = -1;
         end
         clock_pos = pos;
-        byte r0[4];
-        byte r1[4];
-        int clock = sample / 4;
         for (int k = 0; k < 4; k++) begin
           int  col = int'($floor(pos));
           int  mode = col_mode[col];
