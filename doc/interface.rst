@@ -1225,15 +1225,73 @@ decisions against the written bits. The asperity leaves a run of erased
 columns, in which erased columns with at most 15 clean columns between them
 count as one run, and we call its last column ``e``. From column ``e + 1``
 the data columns are cut into blocks of 64, and the errors of a block are
-counted on both tracks over its columns that are not erased. Every complete
-block that starts at column ``e + 513`` or later must have at most five
-errors more than the worst block of the same sector before the run (blocks
-aligned to column 0). The margin is that wide because error events come in
-bursts. The limit applies in dual-reader mode at the SNR of the top-level
-testbench (30 dB) without frequency offset, for an asperity on one or both
-readers. For example, a run that ends at column 1,512 is followed by blocks
-from column 1,513, and the blocks from column 2,025 on are held to the
-limit.
+counted on the detected tracks over its columns that are not erased.
+
+The clean error level comes from the floating-point model's whole chain
+(ADC samples through the float front end, equalizer and detector) on the
+same plant, SNR and frequency offset, without the asperity. From its
+64-column blocks we take the mean ``m`` and the variance ``v`` of the errors
+per block, and the block bound ``Q = floor(m + 6 * sqrt(v))``, which a clean
+block rarely exceeds even though dozens of blocks are checked after every
+asperity. The relock column ``r`` is the first block start from ``e + 1`` on
+from which both of these hold up to the sector end:
+
+- every complete block has at most ``Q`` errors;
+- the ``n`` complete blocks together have at most
+  ``n * m + 3.09 * sqrt(n * v)`` errors (the run bound).
+
+The loops have relocked when ``r <= e + 513``. The run bound is a 99.9%
+one-sided normal bound that uses the measured variance, so the bursts of
+error events are allowed for. It is the check that a small leftover phase
+error fails, because such an error raises every block a little. Over the 60
+or more blocks that follow an asperity in a 6,144-column sector it allows
+about 20 to 30% above the clean level, while a bound on single blocks alone
+would let a block rate of ``Q / m`` pass. We take the float model rather than
+the blocks of the same sector before the asperity, because its thousands of
+blocks give a tighter estimate than the 25 or so of one sector.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - SNR
+     - Frequency offset
+     - ``m``
+     - ``v``
+     - ``Q``
+   * - Dual-reader
+     - 30 dB
+     - 0
+     - 1.999
+     - 4.515
+     - 14
+   * - Conventional
+     - 18 dB
+     - 0.1%
+     - 3.790
+     - 4.704
+     - 16
+   * - SRTR
+     - 18 dB
+     - 0.1%
+     - 11.383
+     - 33.816
+     - 46
+   * - Dual-reader
+     - 18 dB
+     - 0.1%
+     - 3.854
+     - 8.380
+     - 21
+
+The figures were measured with ``python3 dv/model/srdc_float.py --clean
+--columns 16384``, with ``--snr 30 --freq 0 --modes 2 --sectors 12`` for the
+first row and ``--snr 18 --freq 0.001 --sectors 8`` for the others. At
+18 dB the float model itself loses lock in two of the eight conventional
+sectors, which are left out. For example, a dual-reader
+run at 18 dB that ends at column 1,812 is followed by blocks from column
+1,813, and the loops have relocked if the blocks from column 2,325 on meet
+both bounds.
 
 NCO
 ~~~

@@ -112,12 +112,84 @@ AXI4-Stream rules and the latency from a column's last sample to its beat.
        warm-up of another) and across segment edges, bit-exact, with zero
        LLRs on every erased column.
    * - ``asperity_relock``
-     - 64- and 256-sample asperities on one and on both readers, measuring
-       where the bit errors per 64-column block return to their level before
-       the asperity, against the relock rule of the specification.
+     - 64- and 256-sample asperities on one and on both readers in
+       dual-reader mode at 30 dB, measuring the relock column against the
+       relock rule of the specification.
+   * - ``asperity_relock_all``
+     - One mode per entry at the plant's 18 dB and 0.1% frequency offset,
+       three 6,144-column sectors with asperities on both readers: 64 and
+       256 samples from column 1,600, and 256 samples from column 0, right
+       after the sync mark. Relock is checked against the specification's
+       rule and the relock column of each sector is printed.
+   * - ``lock_hold``
+     - One 32,768-column sector per entry in the mode given by the entry, at
+       +0.1% or -0.1% frequency offset, with its bit errors against the
+       written data held to the lock limits below. ``make test-top`` runs one
+       entry per mode and ``make test-long`` four seeds per mode and sign.
    * - ``throughput``
      - 16 back-to-back 4 KiB sectors mixing all modes at their highest
        rates, 0.1% frequency offset, ready dropped for 10% of cycles.
+
+Lock limits
+-----------
+
+``lock_hold`` holds a sector to the error level that the floating-point
+model reaches on the same plant. We run the float whole chain (ADC samples
+through the float front end, equalizer and detector) on the testbench plant
+at 30 dB with +0.1% and -0.1% frequency offset, four 32,768-column sectors
+per sign and mode, and measure the errors of every 1024-column block. Float
+sectors in which a block has a quarter of its bits wrong have lost lock
+themselves and are left out. With ``M`` and ``V`` the mean and variance of
+the errors per 1024-column block, a sector may have at most
+``32 * M + 3.09 * sqrt(32 * V)`` errors and every block at most
+``M + 5 * sqrt(V)``. The sector bound is a one-sided normal bound at 99.9%.
+The block counts have a longer tail than a normal distribution (the float
+model's worst dual-reader block in 256 lies 3.9 standard deviations up), so
+the block bound sits at five, which still leaves a block that has lost lock far
+outside. Taking the variance of 1024-column blocks rather than of single
+columns allows for the bursts of error events. Errors are counted on the
+detected tracks over columns that are not erased.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Float sectors in lock
+     - Float error rate
+     - ``M``
+     - ``V``
+     - Sector limit
+     - Block limit
+   * - Conventional
+     - 5 of 8
+     - 4.31%
+     - 44.2
+     - 114.8
+     - 1,601
+     - 98
+   * - SRTR
+     - 8 of 8
+     - 5.14%
+     - 105.2
+     - 322.6
+     - 3,681
+     - 195
+   * - Dual-reader
+     - 8 of 8
+     - 1.57%
+     - 32.2
+     - 102.2
+     - 1,208
+     - 83
+
+The float model loses lock in three of the four conventional sectors at
+-0.1%, and one of its conventional sectors in lock has a block of 122 errors,
+above the block limit. The conventional entries are expected to fail until
+the timing loop is fixed, and they are listed as known issues in
+``dv/run_tests.py``.
+
+The figures come from ``python3 dv/model/srdc_float.py --clean --snr 30
+--freq 0.001 -0.001 --columns 32768 --sectors 4``.
 
 Planned cases
 -------------

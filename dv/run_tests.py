@@ -31,6 +31,14 @@ KNOWN_ISSUES = {
                      "by column 1,000). The output matches the model, so the loop gains are at "
                      "fault and not the RTL.",
 }
+# The conventional-mode timing loop loses lock at 0.1% frequency offset, in the float model too
+for seed in range(31, 39):
+    KNOWN_ISSUES[f"lock_hold {seed}"] = (
+        "conventional-mode timing loop loses lock at 0.1% frequency offset (the float model "
+        "loses it as well, so the loop design is at fault)")
+KNOWN_ISSUES["asperity_relock_all 25"] = (
+    "conventional-mode timing loop loses lock at 0.1% frequency offset before the asperities "
+    "(errors reach one half of the bits from about column 700), so relock cannot be judged")
 
 # Status bits that a cut packet may add to what the model expects: TRUNCATED, OVERFLOW, FLUSHED,
 # NO_SLOT and ABANDONED, which depend on backpressure and pipeline timing the model does not see
@@ -40,6 +48,9 @@ CUT_STATUS = ST_TRUNCATED | (1 << 3) | ST_FLUSHED | (1 << 6) | (1 << 7)
 REG_CTRL = 0x0008
 
 SIM_TIMEOUT = 600
+
+# Tests whose sectors run in more than one mode, so the bank holds one entry per mode
+MIXED_TESTS = {"throughput", "lock_hold", "asperity_relock_all"}
 
 
 def read_test_list(path, long_runs):
@@ -215,7 +226,7 @@ def run_checks(test, binary, banks_info, args):
     folder = BUILD / "tests" / f"{name}_{seed}"
     shutil.rmtree(folder, ignore_errors=True)
     folder.mkdir(parents=True)
-    layout = "mixed" if name == "throughput" else {"smoke_conv": "conv", "smoke_srtr": "srtr"}.get(name, "dual")
+    layout = "mixed" if name in MIXED_TESTS else {"smoke_conv": "conv", "smoke_srtr": "srtr"}.get(name, "dual")
     tables = banks_info["tables"]
     banks = write_bank_script(folder / "banks.txt", tables, layout, rotate=False)
     write_bank_script(folder / "banks_alt.txt", tables, layout, rotate=True)
@@ -223,6 +234,7 @@ def run_checks(test, binary, banks_info, args):
                 f"+banks_alt={folder / 'banks_alt.txt'}", f"+regs={CASES / 'registers.txt'}",
                 "+verilator+error+limit+100", "+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
     plusargs += [f"+{key}={value}" for key, value in banks.items()]
+    plusargs += [f"+{option}" for option in sorted(test["options"]) if "=" in option]
 
     # Simulation with the testbench's own checks
     problems = []

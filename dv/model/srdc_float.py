@@ -1,4 +1,4 @@
-"""Floating-point plant, equalizer and detector of Suevite-RDC."""
+"""Floating-point plant, front end, equalizer and detector of Suevite-RDC."""
 
 import argparse
 import pathlib
@@ -149,6 +149,24 @@ def sector_bits(data, preamble_len, sync_pattern, trailing, rng):
     mark = np.array([(sync_pattern >> (15 - i)) & 1 for i in range(16)])
     head = np.tile(np.concatenate([preamble, mark]), (tracks, 1))
     return np.concatenate([head, np.asarray(data), rng.integers(0, 2, (tracks, trailing))], axis=1)
+
+
+def testbench_media(data, preamble_len, sync_pattern, trailing, rng):
+    """Media as the top-level testbench writes it: tracks -1 to 2, preamble
+    and mark on every track, data on the detected tracks and random bits on
+    the others."""
+    columns = np.asarray(data).shape[1]
+    head = sector_bits(np.zeros((4, 0), dtype=np.int64), preamble_len, sync_pattern, 0, rng)
+    body = rng.integers(0, 2, (4, columns))
+    body[1 : 1 + len(data)] = data
+    bits = np.concatenate([head, body, rng.integers(0, 2, (4, trailing))], axis=1)
+    return {
+        "first": -1,
+        "bits": bits,
+        "amp": 1 + FLUCTUATION * rng.standard_normal(bits.shape),
+        "dx": FLUCTUATION * BIT_PITCH * rng.standard_normal(bits.shape),
+        "dy": FLUCTUATION * TRACK_PITCH * rng.standard_normal(bits.shape),
+    }
 
 
 def afe_sector(islands, mode, adc_per_column, freq_offset, offset_nm, snr_db, rng, start_nm=0.0):
@@ -326,6 +344,189 @@ def detect_sector(x0, x1, erase, length, mode, entries, seg_banks, init_state):
     return bits, rel
 
 
+# Front end
+
+# Stages of the front end that can run bit-exact inside the float one
+FE_STAGES = ("ingress", "interp", "loop")
+
+
+def float_ingress(afe, cfg, mode):
+    """Baseline and gain loops and MR asymmetry in floating point, with the
+    same slicer, loop delay and freeze as the fixed-point ingress. Returns z
+    and the erasure flags of both readers, [2, 4 * clocks]."""
+    afe = np.asarray(afe, dtype=float)
+    clocks = afe.shape[1]
+    _, flag, frozen = model.ingress(afe.astype(np.int64), cfg, mode, 0)
+    z = np.zeros((2, 4 * clocks))
+    base = [0.0, 0.0]
+    gain = [cfg["gain_init"] / 64.0] * 2
+    pending_b = [[0.0] * model.INGRESS_DELAY for _ in range(2)]
+    pending_g = [[0.0] * model.INGRESS_DELAY for _ in range(2)]
+    asym = cfg["asym"] / 2.0**14
+    for q in range(clocks):
+        for reader in range(2):
+            v = (afe[reader, q] - base[reader]) * gain[reader]
+            out = v - asym * v * v
+            z[reader, 4 * q : 4 * q + 4] = out
+            d = np.where(out >= 0, 1.0, -1.0)
+            err_b = float(np.sum(out - model.SLICE_LEVEL * d))
+            err_g = float(np.sum(np.abs(out) - model.SLICE_LEVEL))
+            step_b = err_b / 2.0 ** cfg["bl_shift"] if cfg["bl_shift"] else 0.0
+            step_g = err_g / 2.0 ** (cfg["gain_shift"] + 6) if cfg["gain_shift"] else 0.0
+            pending_b[reader].append(0.0 if frozen[q] else step_b)
+            pending_g[reader].append(0.0 if frozen[q] else step_g)
+            base[reader] += pending_b[reader].pop(0)
+            gain[reader] = max(0.0, gain[reader] - pending_g[reader].pop(0))
+    return z, flag
+
+
+def cubic(z, flag, m, f):
+    """Catmull-Rom sample at integer m plus fraction f (0 <= f < 1)."""
+    size = len(z)
+    taps = [m - 1, m, m + 1, m + 2]
+    a, b, c, e = (float(z[i]) if 0 <= i < size else 0.0 for i in taps)
+    erased = any(bool(flag[i]) for i in taps if 0 <= i < size)
+    c1 = c - a
+    c2 = 2 * a - 5 * b + 4 * c - e
+    c3 = -a + 3 * b - 3 * c + e
+    return b + f * (c1 + f * (c2 + f * c3)) / 2, erased
+
+
+def float_frontend(afe, cfg, mode, length, fixed=()):
+    """Timing recovery, sync search and columns of one sector in floating
+    point, from sector clock 0 with the context valid at once.
+
+    fixed names stages of FE_STAGES that run bit-exact instead. With all
+    three the result matches model.frontend_sector. Returns the lane columns
+    -8 .. L-1, their erasure flags and whether the mark was found.
+    """
+    mode = model.norm_mode(mode)
+    srtr = mode == MODE_SRTR
+    dual = mode == MODE_DUAL
+    spc = 2 if srtr else 1
+    if "ingress" in fixed:
+        z, zflag, _ = model.ingress(afe, cfg, mode, 0)
+    else:
+        z, zflag = float_ingress(afe, cfg, mode)
+    clocks = np.asarray(afe).shape[1]
+    exact_interp = "interp" in fixed
+    exact_loop = "loop" in fixed
+    if exact_interp:
+        z = np.clip(np.round(z), -128, 127).astype(np.int64)
+
+    y = [[], []]
+    f = [[], []]
+    bits = []
+    clock_of = []
+    errors = {}
+    frozen_at = {}
+    phase = 0 if exact_loop else 0.0
+    integ = 0 if exact_loop else 0.0
+    ks = None
+    last = None
+    win_lo = cfg["sync_win_start"]
+    win_hi = win_lo + cfg["sync_win_len"]
+
+    for q in range(clocks):
+        if last is not None and len(y[0]) > last:
+            break
+
+        # Loop filter
+        late = q - model.LOOP_DELAY
+        err = errors[late] if late >= 0 and not frozen_at[late] else 0
+        acq = late < cfg["acq_len"]
+        hold = late < cfg["acq_len"] // 2
+        gear = 0 if late < 8 * cfg["acq_len"] else 1 if late < 32 * cfg["acq_len"] else 2
+        kp = cfg["acq_kp_shift"] if acq else min(15, cfg["trk_kp_shift"] + gear)
+        ki = cfg["acq_ki_shift"] if acq else min(15, cfg["trk_ki_shift"] + 2 * gear)
+        if exact_loop:
+            step = cfg["nco_step"] + (integ >> 8) + ((err << 14) >> kp)
+            step = min(model.PHASE_WRAP - 1, max(model.PHASE_ONE, step))
+            if not hold:
+                integ = min(model.INTEG_MAX, max(-model.INTEG_MAX - 1, integ + ((err << 16) >> ki)))
+            step_samples = step / model.PHASE_ONE
+        else:
+            step_samples = cfg["nco_step"] / model.PHASE_ONE + integ + err * 2.0 ** (-8 - kp)
+            step_samples = min(4.0, max(1.0, step_samples))
+            if not hold:
+                integ += err * 2.0 ** (-14 - ki)
+
+        # Instants of this clock
+        gated = mode == MODE_CONV and q >= cfg["acq_len"]
+        total = 0.0
+        frozen = False
+        count = 0
+        for j in range(4):
+            if exact_loop:
+                point = phase + j * step
+                if point >= model.PHASE_WRAP:
+                    break
+                n = 4 * q + (point >> 22)
+                frac = (point >> 14) & 255
+            else:
+                point = phase + j * step_samples
+                if point >= 4.0:
+                    break
+                n = 4 * q + int(np.floor(point))
+                frac = point - np.floor(point)
+            count += 1
+            if exact_interp:
+                mu = frac if exact_loop else min(255, int(frac * 256))
+                y0, f0 = model.interpolate(z[0], zflag[0], n, mu)
+                t1 = mu + cfg["r1_phase"]
+                y1, f1 = model.interpolate(z[1], zflag[1], n + (t1 >> 8), t1 & 255)
+            else:
+                position = frac / 256 if exact_loop else frac
+                y0, f0 = cubic(z[0], zflag[0], n, position)
+                t1 = position + cfg["r1_phase"] / 256
+                y1, f1 = cubic(z[1], zflag[1], n + int(np.floor(t1)), t1 - np.floor(t1))
+            k = len(y[0])
+            y[0].append(y0)
+            y[1].append(y1)
+            f[0].append(f0)
+            f[1].append(f1)
+            bits.append(1 if y0 >= 0 else 0)
+            clock_of.append(q)
+            if k > 0:
+                total += model.mm_error(y, k, dual, gated)
+            frozen |= f0 or (dual and f1)
+
+            # Sync-mark search
+            if ks is None and win_lo <= n < win_hi:
+                miss = (model.sync_word(bits, k, srtr) ^ cfg["sync_pattern"]) & cfg["sync_mask"]
+                if bin(miss).count("1") <= cfg["sync_tol"]:
+                    ks = k
+                    last = ks + length if not srtr else ks + 2 * length + 1
+        if exact_loop:
+            phase = phase + count * step - model.PHASE_WRAP
+            errors[q] = int(np.floor(total / 2)) if dual else int(np.floor(total))
+        else:
+            phase = phase + count * step_samples - 4.0
+            errors[q] = total / 2 if dual else total
+        frozen_at[q] = frozen
+
+    if ks is None:
+        return {"sync_found": False, "length": 0}
+    if last is None or len(y[0]) <= last:
+        raise ValueError("the stimulus ends inside the sector's extent")
+    k0 = ks + spc
+    columns = np.arange(-model.EQ_HIST, length)
+    lanes = np.zeros((2, len(columns)))
+    erase = np.zeros(len(columns), dtype=bool)
+    for i, c in enumerate(columns):
+        if srtr:
+            index = [(0, k0 + 2 * c), (0, k0 + 2 * c + 1)]
+        elif dual:
+            index = [(0, k0 + c), (1, k0 + c)]
+        else:
+            index = [(0, k0 + c)]
+        for lane, (reader, k) in enumerate(index):
+            if k >= 0:
+                lanes[lane, i] = y[reader][k]
+                erase[i] |= f[reader][k]
+    return {"sync_found": True, "ks": ks, "length": length, "x0": lanes[0], "x1": lanes[1], "erase": erase}
+
+
 # Fixed-point loss
 
 
@@ -351,6 +552,72 @@ def ber_point(mode, snr_db, columns, seed, tables, bank):
     return fixed_errors, real_errors, columns * tracks
 
 
+# Whole chain from ADC samples
+
+CHAIN_STAGES = FE_STAGES + ("detector",)
+ADC_RATE = 2.4
+PREAMBLE_LEN = 256
+START_LAG = 82
+ACQ_LEN = 96
+WINDOW_EARLY = 130
+WINDOW_LATE = 24
+
+
+def column_rate(mode):
+    return 1.15 if mode == MODE_SRTR else 2.0
+
+
+def testbench_config(mode):
+    """Front-end settings of the top-level testbench for one mode."""
+    samples_per_column = ADC_RATE / column_rate(mode)
+    spc = 2 if mode == MODE_SRTR else 1
+    centre = int((PREAMBLE_LEN + 15) * samples_per_column - START_LAG)
+    start = max(64, centre - WINDOW_EARLY)
+    cfg = dict(model.FE_RESET, **model.DET_RESET)
+    cfg.update(gain_shift=0, acq_len=ACQ_LEN, preamble_len=PREAMBLE_LEN)
+    cfg.update(nco_step=int(samples_per_column / spc * model.PHASE_ONE + 0.5))
+    cfg.update(sync_win_start=start, sync_win_len=centre + WINDOW_LATE - start)
+    return cfg
+
+
+def chain_sector(mode, snr_db, columns, freq_offset, rng):
+    """ADC samples of one sector on the testbench plant, starting START_LAG
+    samples into the preamble, with the written data of the detected tracks."""
+    tracks = 1 if mode == MODE_CONV else 2
+    data = rng.integers(0, 2, (tracks, columns))
+    islands = testbench_media(data, PREAMBLE_LEN, SYNC_PATTERN, 400, rng)
+    samples_per_column = ADC_RATE / column_rate(mode)
+    start = START_LAG * BIT_PITCH / (samples_per_column * (1 + freq_offset))
+    afe = afe_sector(islands, mode, samples_per_column, freq_offset, 0.0, snr_db, rng, start_nm=start)
+    return afe, data
+
+
+def chain_errors(afe, data, mode, bins, bank, fixed):
+    """Bit errors per column of one sector through the front end, equalizer
+    and detector, with the stages named in fixed run bit-exact. Returns None
+    when the sync mark is missed."""
+    cfg = testbench_config(mode)
+    columns = data.shape[1]
+    tracks = len(data)
+    banks = [bank] * ((columns + SEG_BODY - 1) // SEG_BODY)
+    if set(FE_STAGES) <= set(fixed):
+        fe = model.frontend_sector(afe, cfg, mode, columns)
+    else:
+        fe = float_frontend(afe, cfg, mode, columns, fixed=[s for s in fixed if s in FE_STAGES])
+    if not fe["sync_found"] or fe["length"] != columns:
+        return None
+    if "detector" in fixed:
+        x0 = np.clip(np.round(fe["x0"]), -128, 127).astype(np.int64)
+        x1 = np.clip(np.round(fe["x1"]), -128, 127).astype(np.int64)
+        out = model.detect_sector(x0, x1, fe["erase"], columns, mode, bins, banks, SYNC_PATTERN, 0)
+        hard = out[:, :tracks] >> 7
+    else:
+        start = model.init_state(SYNC_PATTERN, mode == MODE_CONV)
+        hard, _ = detect_sector(fe["x0"], fe["x1"], fe["erase"], columns, mode, [b["float"] for b in bins], banks, start)
+        hard = hard[:, :tracks]
+    return (hard != data.T).sum(axis=1)
+
+
 def snr_at(snrs, bers, level):
     """SNR where the BER curve crosses level, by log-linear interpolation."""
     logs = np.log10(np.maximum(bers, 1e-9))
@@ -361,40 +628,159 @@ def snr_at(snrs, bers, level):
     return None
 
 
+def loss_curve(name, snrs, point, targets):
+    """BER table of the two sides and the SNR gap at each target BER, None
+    where a curve does not cross it."""
+    print(f"{name}")
+    print("  snr_db  fixed_ber  float_ber  bits")
+    fixed_ber = []
+    real_ber = []
+    for snr in snrs:
+        fixed, real, bits = point(snr)
+        fixed_ber.append(fixed / bits)
+        real_ber.append(real / bits)
+        print(f"  {snr:6.2f}  {fixed_ber[-1]:.3e}  {real_ber[-1]:.3e}  {bits}", flush=True)
+    losses = []
+    for target in targets:
+        fixed_snr = snr_at(snrs, fixed_ber, target)
+        real_snr = snr_at(snrs, real_ber, target)
+        if fixed_snr is None or real_snr is None:
+            print(f"  BER {target:g} is not crossed inside the SNR range")
+            losses.append(None)
+            continue
+        losses.append(fixed_snr - real_snr)
+        print(f"  SNR at BER {target:g}: fixed {fixed_snr:.2f} dB, float {real_snr:.2f} dB, loss {losses[-1]:.2f} dB")
+    return losses
+
+
+def chain_point(mode, snr, columns, sectors, tables, bank, freq_offset, fixed_side, float_side):
+    """Errors of two stage mixes on the same ADC samples, summed over sectors."""
+    name = {MODE_CONV: "conv", MODE_SRTR: "srtr", MODE_DUAL: "dual"}[mode]
+    bins = tables["sets"][name]["bins"]
+    counts = np.zeros(3, dtype=np.int64)
+    for sector in range(sectors):
+        rng = np.random.default_rng(2000 + 1000 * sector + int(10 * snr))
+        afe, data = chain_sector(mode, snr, columns, freq_offset, rng)
+        for side, stages in enumerate((fixed_side, float_side)):
+            errors = chain_errors(afe, data, mode, bins, bank, stages)
+            # A missed mark counts as a coin flip on every bit
+            counts[side] += data.size // 2 if errors is None else int(errors.sum())
+        counts[2] += data.size
+    return tuple(counts)
+
+
+# A 1024-column block with this share of its bits in error has lost lock
+LOCK_LOST = 0.25
+# Bounds in standard deviations above the mean: 99.9% one-sided for a sector, and five for a
+# 1024-column block, whose counts have a longer tail than a normal one (the worst float
+# dual-reader block in 256 at 30 dB reaches 3.9)
+SECTOR_QUANTILE = 3.09
+BLOCK_QUANTILE = 5.0
+# Relock block bound in standard deviations above the mean, high enough that dozens of clean
+# 64-column blocks after an asperity seldom trip it
+RELOCK_QUANTILE = 6.0
+
+
+def clean_rates(args, tables):
+    """Float whole-chain error statistics per mode on the testbench plant,
+    for the bounds of the top-level lock and relock checks. Sectors in which
+    the float loop itself loses lock are listed and left out."""
+    print(f"float chain at {args.snr[0]:.1f} dB, {args.columns} columns, frequency offsets {args.freq}")
+    for mode in args.modes:
+        name = {MODE_CONV: "conv", MODE_SRTR: "srtr", MODE_DUAL: "dual"}[mode]
+        bins = tables["sets"][name]["bins"]
+        bank = min(range(len(bins)), key=lambda b: abs(bins[b]["offset_nm"]))
+        tracks = 1 if mode == MODE_CONV else 2
+        kept = []
+        for freq in args.freq:
+            for sector in range(args.sectors):
+                rng = np.random.default_rng(5000 + 100 * sector + mode + (50 if freq < 0 else 0))
+                afe, data = chain_sector(mode, args.snr[0], args.columns, freq, rng)
+                errors = chain_errors(afe, data, mode, bins, bank, ())
+                if errors is None:
+                    print(f"{name} {freq:+.4f} sector {sector}: sync mark missed")
+                    continue
+                worst = errors[: len(errors) // 1024 * 1024].reshape(-1, 1024).sum(axis=1).max()
+                lost = worst > LOCK_LOST * 1024 * tracks
+                print(f"{name} {freq:+.4f} sector {sector}: {errors.sum()} errors in {errors.size * tracks} bits, "
+                      f"worst 1024-column block {worst}{', lock lost' if lost else ''}", flush=True)
+                if not lost:
+                    kept.append(errors)
+        if not kept:
+            print(f"{name}: no sector in lock")
+            return 1
+        blocks = np.concatenate([e[: len(e) // 64 * 64].reshape(-1, 64).sum(axis=1) for e in kept])
+        long_blocks = np.concatenate([e[: len(e) // 1024 * 1024].reshape(-1, 1024).sum(axis=1) for e in kept])
+        bits = sum(e.size for e in kept) * tracks
+        print(f"{name}: {len(kept)} sectors in lock, {bits} bits, rate {blocks.sum() / bits:.4f}")
+        block_bound = int(blocks.mean() + RELOCK_QUANTILE * blocks.std())
+        print(f"{name}: per 64-column block mean {blocks.mean():.3f} variance {blocks.var():.3f}, "
+              f"bound {block_bound} ({np.sum(blocks > block_bound)} of {len(blocks)} float blocks above it)")
+
+        # Error events cluster beyond one block, so the sector bound scales the variance of the
+        # 1024-column blocks and not that of the 64-column ones
+        per_sector = args.columns // 1024
+        sector_limit = per_sector * long_blocks.mean() + SECTOR_QUANTILE * np.sqrt(per_sector * long_blocks.var())
+        block_limit = long_blocks.mean() + BLOCK_QUANTILE * long_blocks.std()
+        worst_sector = max(int(e.sum()) for e in kept)
+        print(f"{name}: per 1024-column block mean {long_blocks.mean():.1f} variance {long_blocks.var():.1f}, "
+              f"bound {block_limit:.0f} (float worst {long_blocks.max()}); per {args.columns}-column sector "
+              f"bound {sector_limit:.0f} (float worst {worst_sector})", flush=True)
+    return 0
+
+
 def main(argv=None):
     # design_tables imports this module, so it is loaded here
     import design_tables
 
-    parser = argparse.ArgumentParser(description="fixed-point loss of the detector")
+    parser = argparse.ArgumentParser(description="fixed-point loss and float error rates")
     parser.add_argument("--mode", type=int, default=MODE_DUAL)
     parser.add_argument("--snr", type=float, nargs="+", default=[20, 21, 22, 23, 24, 25])
+    parser.add_argument("--chain-snr", type=float, nargs="+", default=[13, 15, 17, 19])
     parser.add_argument("--columns", type=int, default=16384)
     parser.add_argument("--sectors", type=int, default=8)
+    parser.add_argument("--chain-sectors", type=int, default=4)
     parser.add_argument("--bank", type=int, default=1)
     parser.add_argument("--target", type=float, default=1e-3)
+    parser.add_argument("--chain-target", type=float, default=4e-2)
+    parser.add_argument("--freq", type=float, nargs="+", default=[0.001])
+    parser.add_argument("--float-stages", default="",
+                        help="comma-separated stages (ingress, interp, loop, detector) run in float on the fixed side")
+    parser.add_argument("--clean", action="store_true", help="float error statistics per mode instead of the loss")
+    parser.add_argument("--modes", type=int, nargs="+", default=[MODE_CONV, MODE_SRTR, MODE_DUAL])
     args = parser.parse_args(argv)
-
     tables = design_tables.load()
-    fixed_ber = []
-    real_ber = []
-    print("snr_db  fixed_ber  float_ber  bits")
-    for snr in args.snr:
+    if args.clean:
+        return clean_rates(args, tables)
+
+    # Column-synchronous samples into the equalizer and detector
+    def synchronous(snr):
         counts = np.zeros(3, dtype=np.int64)
         for sector in range(args.sectors):
             counts += ber_point(args.mode, snr, args.columns, 1000 * sector + int(10 * snr), tables, args.bank)
-        fixed_ber.append(counts[0] / counts[2])
-        real_ber.append(counts[1] / counts[2])
-        print(f"{snr:6.2f}  {fixed_ber[-1]:.3e}  {real_ber[-1]:.3e}  {counts[2]}")
+        return tuple(counts)
 
-    fixed_snr = snr_at(args.snr, fixed_ber, args.target)
-    real_snr = snr_at(args.snr, real_ber, args.target)
-    if fixed_snr is None or real_snr is None:
-        print(f"BER {args.target:g} is not crossed inside the SNR range")
+    # ADC samples through the whole chain
+    swapped = [s for s in args.float_stages.split(",") if s]
+    if any(s not in CHAIN_STAGES for s in swapped):
+        parser.error(f"stages are {', '.join(CHAIN_STAGES)}")
+    fixed_side = [s for s in CHAIN_STAGES if s not in swapped]
+
+    def chain(snr):
+        return chain_point(args.mode, snr, args.columns, args.chain_sectors, tables, args.bank,
+                           args.freq[0], fixed_side, ())
+
+    # The whole chain gets a second, higher BER where its error floor keeps it above the target
+    losses = []
+    if not swapped:
+        losses += loss_curve("column-synchronous samples, equalizer and detector", args.snr, synchronous, [args.target])
+    label = "whole chain from ADC samples" + (f", float {', '.join(swapped)} on the fixed side" if swapped else "")
+    chain_losses = loss_curve(f"{label}, {args.freq[0]:+.1%} frequency offset", args.chain_snr, chain,
+                              [args.target, args.chain_target])
+    losses.append(chain_losses[0])
+    if any(loss is None for loss in losses):
         return 1
-    loss = fixed_snr - real_snr
-    print(f"SNR at BER {args.target:g}: fixed {fixed_snr:.2f} dB, float {real_snr:.2f} dB, loss {loss:.2f} dB")
-    return 0 if loss <= 0.3 else 1
-
+    return 0 if max(losses) <= 0.3 else 1
 
 if __name__ == "__main__":
     raise SystemExit(main())

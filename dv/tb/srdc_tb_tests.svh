@@ -227,12 +227,10 @@ task automatic test_asperity();
   end
 endtask
 
-// Relock measure: block size, allowed distance, margin over the reference block, and the gap
-// in an erased run that still counts as one run. Error events come in bursts, so a margin below
-// five fails about one clean sector in a hundred.
+// Relock measure: block size, allowed distance, and the gap in an erased run that still counts
+// as one run
 localparam int RelockBlock = 64;
 localparam int RelockColumns = 512;
-localparam int RelockMargin = 5;
 localparam int RelockGap = 16;
 
 // Dual-reader sectors decode at about 1.3% bit errors, and the blocks that follow an asperity
@@ -251,8 +249,21 @@ task automatic capture_columns();
   end
 endtask
 
-function automatic bit column_erased(int tag, int column);
-  return captured[tag][column][6] && captured[tag][column][14];
+// A conventional column carries track 0 only, so its flag is bit 6 alone
+function automatic bit column_erased(sector_plan sector, int column);
+  logic [15:0] pair = captured[sector.tag][column];
+  return (sector.mode == ModeConv) ? pair[6] : pair[6] && pair[14];
+endfunction
+
+function automatic int column_errors(sector_plan sector, int column);
+  logic [15:0] pair = captured[sector.tag][column];
+  if (column_erased(sector, column)) return 0;
+  return int'(pair[7] != sector.bits[column][0]) +
+      ((sector.mode == ModeConv) ? 0 : int'(pair[15] != sector.bits[column][1]));
+endfunction
+
+function automatic int tracks_of(sector_plan sector);
+  return (sector.mode == ModeConv) ? 1 : 2;
 endfunction
 
 function automatic asperity_t place_asperity(sector_plan sector, int column, int length,
@@ -285,7 +296,7 @@ function automatic void check_covered(sector_plan sector, asperity_t asperity, o
     errors++;
     return;
   end
-  for (int c = first; c <= last; c++) missed += !column_erased(sector.tag, c);
+  for (int c = first; c <= last; c++) missed += !column_erased(sector, c);
   if (missed != 0) begin
     $error("tag %0d: %0d of columns %0d to %0d under the asperity are not erased", sector.tag,
            missed, first, last);
@@ -336,28 +347,51 @@ task automatic test_asperity_overlap();
   end
 endtask
 
-// Bit errors of both tracks in columns first..first+63, erased columns left out
-function automatic int block_errors(sector_plan sector, int first);
+// Bit errors of the detected tracks in one block, erased columns left out
+function automatic int block_errors(sector_plan sector, int first, int size = RelockBlock);
   int count = 0;
-  for (int c = first; c < first + RelockBlock; c++) begin
-    if (column_erased(sector.tag, c)) continue;
-    count += int'(captured[sector.tag][c][7] != sector.bits[c][0]);
-    count += int'(captured[sector.tag][c][15] != sector.bits[c][1]);
-  end
+  for (int c = first; c < first + size; c++) count += column_errors(sector, c);
   return count;
 endfunction
 
-// Relock distance after one asperity: blocks of 64 columns counted from the first column after
-// the erased run, against the worst block of the same sector before the asperity
+// Clean error statistics of 64-column blocks from the float model on the same plant, by mode:
+// mean and variance of the errors per block, and the block bound
+real relock_mean[3];
+real relock_variance[3];
+int relock_bound[3];
+
+// Dual-reader at 30 dB without frequency offset
+localparam real RelockMean30 = 1.999;
+localparam real RelockVariance30 = 4.515;
+localparam int RelockBound30 = 14;
+
+// Every mode at 18 dB with 0.1% frequency offset
+localparam real RelockMean18[3] = '{3.790, 11.383, 3.854};
+localparam real RelockVariance18[3] = '{4.704, 33.816, 8.380};
+localparam int RelockBound18[3] = '{16, 46, 21};
+
+// One-sided normal quantile of the run bound (99.9%)
+localparam real RunQuantile = 3.09;
+
+function automatic real run_bound(sector_plan sector, int blocks);
+  return real'(blocks) * relock_mean[sector.mode] +
+      RunQuantile * $sqrt(real'(blocks) * relock_variance[sector.mode]);
+endfunction
+
+// Relock distance after one asperity. Blocks of 64 columns start at the first column after the
+// erased run. The relock column is the first block start from which every complete block keeps
+// to the block bound and all of them together keep to the run bound.
 function automatic void measure_relock(sector_plan sector, asperity_t asperity, int fd);
   int first;
   int last;
   int erased_first;
   int erased_last;
-  int reference = 0;
-  int worst_after = 0;
+  int starts[$];
+  int counts[$];
   int relock = -1;
-  int limit;
+  int total = 0;
+  int blocks = 0;
+  bit all_inside = 1;
   check_covered(sector, asperity, first, last);
   if (first < 0 || captured[sector.tag].size() != sector.length) begin
     $error("tag %0d: %0d of %0d columns captured", sector.tag, captured[sector.tag].size(),
@@ -370,29 +404,30 @@ function automatic void measure_relock(sector_plan sector, asperity_t asperity, 
   erased_first = first;
   erased_last  = last;
   for (int c = first - 1; c >= 0 && c >= erased_first - RelockGap; c--)
-  if (column_erased(sector.tag, c)) erased_first = c;
+  if (column_erased(sector, c)) erased_first = c;
   for (int c = last + 1; c < sector.length && c <= erased_last + RelockGap; c++)
-  if (column_erased(sector.tag, c)) erased_last = c;
+  if (column_erased(sector, c)) erased_last = c;
 
-  for (int b = 0; b + RelockBlock <= erased_first; b += RelockBlock)
-  reference = (block_errors(sector, b) > reference) ? block_errors(sector, b) : reference;
-  limit = reference + RelockMargin;
-  for (int b = 0; b + RelockBlock <= sector.length; b += RelockBlock)
-  $fwrite(fd, "tag %0d column %0d errors %0d\n", sector.tag, b, block_errors(sector, b));
-
-  // The relock column is the first block start from which every later block is within the limit
-  for (int b = erased_last + 1; b + RelockBlock <= sector.length; b += RelockBlock) begin
+  for (int b = 0; b + RelockBlock <= sector.length; b += RelockBlock) begin
     int count = block_errors(sector, b);
-    if (count > limit) relock = -1;
-    else if (relock < 0) relock = b;
-    if (b - erased_last - 1 >= RelockColumns && count > worst_after) worst_after = count;
+    $fwrite(fd, "tag %0d mode %0d column %0d errors %0d\n", sector.tag, sector.mode, b, count);
+  end
+  for (int b = erased_last + 1; b + RelockBlock <= sector.length; b += RelockBlock) begin
+    starts.push_back(b);
+    counts.push_back(block_errors(sector, b));
+  end
+
+  // Scan back from the sector end, keeping the earliest start that holds both bounds
+  for (int i = starts.size() - 1; i >= 0; i--) begin
+    total += counts[i];
+    blocks++;
+    all_inside &= counts[i] <= relock_bound[sector.mode];
+    if (all_inside && real'(total) <= run_bound(sector, blocks)) relock = starts[i];
   end
   $display(
-      "asperity_relock: tag %0d, %0d samples, columns %0d to %0d erased, %0d errors per block before",
-      sector.tag, asperity.length, erased_first, erased_last, reference);
-  $display(
-      "asperity_relock: tag %0d relocks at column %0d, %0d after the run, worst block from %0d on has %0d errors",
-      sector.tag, relock, relock - erased_last - 1, RelockColumns, worst_after);
+      "asperity_relock: tag %0d mode %0d, %0d samples, columns %0d to %0d erased, relocks at column %0d, %0d after the run",
+      sector.tag, sector.mode, asperity.length, erased_first, erased_last, relock,
+      relock - erased_last - 1);
   if (relock < 0 || relock - erased_last - 1 > RelockColumns) begin
     $error("tag %0d: no relock within %0d columns of a %0d-sample asperity", sector.tag,
            RelockColumns, asperity.length);
@@ -410,6 +445,9 @@ task automatic test_asperity_relock();
   int              fd;
   checker_setup();
   packet_check.bit_error_limit_ppm[ModeDual] = AsperityErrorLimit;
+  relock_mean[ModeDual] = RelockMean30;
+  relock_variance[ModeDual] = RelockVariance30;
+  relock_bound[ModeDual] = RelockBound30;
   read = new_read(ModeDual, '{4000, 4000, 4000, 4000});
   plant.write_media(reads);
   plant.sample_media(reads);
@@ -422,6 +460,87 @@ task automatic test_asperity_relock();
   fd = $fopen({out_dir, "/relock.txt"}, "w");
   foreach (placed[s]) measure_relock(read.sectors[s], placed[s], fd);
   $fclose(fd);
+endtask
+
+// Relock in one mode at the plant's SNR and 0.1% frequency offset: mid-sector asperities of 64 and
+// 256 samples on both readers, and 256 samples that start at column 0, right after the mark
+task automatic test_asperity_relock_all();
+  read_plan  read;
+  asperity_t placed          [3];
+  int        lengths         [3] = '{64, 256, 256};
+  int        columns         [3] = '{1600, 1600, 0};
+  int        mode = ModeDual;
+  int        fd;
+  void'($value$plusargs("mode=%d", mode));
+  packet_check.check_bits = 0;
+  if (freq_ppm == 0) plant.freq_offset = 0.001;
+  relock_mean = RelockMean18;
+  relock_variance = RelockVariance18;
+  relock_bound = RelockBound18;
+  read = new_read(mode, '{6144, 6144, 6144});
+  plant.write_media(reads);
+  plant.sample_media(reads);
+  foreach (lengths[s]) begin
+    placed[s] = place_asperity(read.sectors[s], columns[s], lengths[s], 2'b11);
+    captured[read.sectors[s].tag] = {};
+  end
+  fork
+    capture_columns();
+  join_none
+  run_reads();
+  fd = $fopen({out_dir, "/relock.txt"}, "w");
+  foreach (placed[s]) measure_relock(read.sectors[s], placed[s], fd);
+  $fclose(fd);
+endtask
+
+// Bounds of a 32,768-column sector in lock, from the float model on the testbench plant at 30 dB
+// and 0.1% frequency offset: errors per sector and per 1024-column block, indexed by mode
+localparam int HoldBlock = 1024;
+localparam int HoldSectorLimit[3] = '{1601, 3681, 1208};
+localparam int HoldBlockLimit[3] = '{98, 195, 83};
+
+// One long sector at a frequency offset, every block of it held to the float model's bound
+task automatic test_lock_hold();
+  read_plan   read;
+  sector_plan sector;
+  int         mode = ModeDual;
+  int         total = 0;
+  int         worst = 0;
+  int         worst_column = 0;
+  void'($value$plusargs("mode=%d", mode));
+  packet_check.check_bits = 0;
+  if (freq_ppm == 0) plant.freq_offset = 0.001;
+  read = new_read(mode, '{32768});
+  sector = read.sectors[0];
+  captured[sector.tag] = {};
+  fork
+    capture_columns();
+  join_none
+  run_reads();
+  if (captured[sector.tag].size() != sector.length) begin
+    $error("tag %0d: %0d of %0d columns captured", sector.tag, captured[sector.tag].size(),
+           sector.length);
+    errors++;
+    return;
+  end
+
+  for (int b = 0; b + HoldBlock <= sector.length; b += HoldBlock) begin
+    int count = block_errors(sector, b, HoldBlock);
+    total += count;
+    if (count > worst) begin
+      worst = count;
+      worst_column = b;
+    end
+  end
+  $display(
+      "lock_hold: mode %0d, %0d ppm, %0d bit errors in %0d bits (limit %0d), worst block at column %0d has %0d (limit %0d)",
+      mode, int'(plant.freq_offset * 1.0e6), total, sector.length * tracks_of(sector),
+      HoldSectorLimit[mode], worst_column, worst, HoldBlockLimit[mode]);
+  if (total > HoldSectorLimit[mode] || worst > HoldBlockLimit[mode]) begin
+    $error("tag %0d mode %0d lost lock: %0d errors in the sector, %0d in the block at column %0d",
+           sector.tag, mode, total, worst, worst_column);
+    errors++;
+  end
 endtask
 
 // Holds back the descriptors of a read until release_read
@@ -670,6 +789,12 @@ task automatic run_test();
     "asperity": test_asperity();
     "asperity_overlap": test_asperity_overlap();
     "asperity_relock": test_asperity_relock();
+    "asperity_relock_all": begin
+      default_snr  = 18.0;
+      plant.snr_db = default_snr;
+      test_asperity_relock_all();
+    end
+    "lock_hold": test_lock_hold();
     "registers": test_registers();
     "hw_reset": test_hw_reset();
     "dp_reset": test_dp_reset();
