@@ -1248,7 +1248,10 @@ or more blocks that follow an asperity in a 6,144-column sector it allows
 about 20 to 30% above the clean level, while a bound on single blocks alone
 would let a block rate of ``Q / m`` pass. We take the float model rather than
 the blocks of the same sector before the asperity, because its thousands of
-blocks give a tighter estimate than the 25 or so of one sector.
+blocks give a tighter estimate than the 25 or so of one sector. For example,
+a dual-reader run at 18 dB that ends at column 1,812 is followed by blocks
+from column 1,813, and the loops have relocked if the blocks from column
+2,325 on meet both bounds.
 
 .. list-table::
    :header-rows: 1
@@ -1262,36 +1265,34 @@ blocks give a tighter estimate than the 25 or so of one sector.
    * - Dual-reader
      - 30 dB
      - 0
-     - 1.999
-     - 4.515
-     - 14
+     - 1.246
+     - 1.456
+     - 8
    * - Conventional
      - 18 dB
      - 0.1%
-     - 3.790
-     - 4.704
-     - 16
+     - 3.373
+     - 3.933
+     - 15
    * - SRTR
      - 18 dB
      - 0.1%
-     - 11.383
-     - 33.816
-     - 46
+     - 10.777
+     - 32.365
+     - 44
    * - Dual-reader
      - 18 dB
      - 0.1%
-     - 3.854
-     - 8.380
-     - 21
+     - 2.408
+     - 3.108
+     - 12
 
 The figures were measured with ``python3 dv/model/srdc_float.py --clean
 --columns 16384``, with ``--snr 30 --freq 0 --modes 2 --sectors 12`` for the
-first row and ``--snr 18 --freq 0.001 --sectors 8`` for the others. At
-18 dB the float model itself loses lock in two of the eight conventional
-sectors, which are left out. For example, a dual-reader
-run at 18 dB that ends at column 1,812 is followed by blocks from column
-1,813, and the loops have relocked if the blocks from column 2,325 on meet
-both bounds.
+first row and ``--snr 18 --freq 0.001 --sectors 8`` for the others. Errors
+are counted over columns that are not erased, as at the output. At 18 dB
+the float model itself loses lock in two of the eight conventional sectors,
+which are left out.
 
 NCO
 ~~~

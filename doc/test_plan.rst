@@ -124,8 +124,8 @@ AXI4-Stream rules and the latency from a column's last sample to its beat.
    * - ``lock_hold``
      - One 32,768-column sector per entry in the mode given by the entry, at
        +0.1% or -0.1% frequency offset, with its bit errors against the
-       written data held to the lock limits below. ``make test-top`` runs one
-       entry per mode and ``make test-long`` four seeds per mode and sign.
+       written data held to the lock limits below. There are four seeds per
+       mode and sign, 24 entries, which take about 75 s together at ``-j 2``.
    * - ``throughput``
      - 16 back-to-back 4 KiB sectors mixing all modes at their highest
        rates, 0.1% frequency offset, ready dropped for 10% of cycles.
@@ -137,18 +137,22 @@ Lock limits
 model reaches on the same plant. We run the float whole chain (ADC samples
 through the float front end, equalizer and detector) on the testbench plant
 at 30 dB with +0.1% and -0.1% frequency offset, four 32,768-column sectors
-per sign and mode, and measure the errors of every 1024-column block. Float
-sectors in which a block has a quarter of its bits wrong have lost lock
-themselves and are left out. With ``M`` and ``V`` the mean and variance of
-the errors per 1024-column block, a sector may have at most
-``32 * M + 3.09 * sqrt(32 * V)`` errors and every block at most
-``M + 5 * sqrt(V)``. The sector bound is a one-sided normal bound at 99.9%.
-The block counts have a longer tail than a normal distribution (the float
-model's worst dual-reader block in 256 lies 3.9 standard deviations up), so
-the block bound sits at five, which still leaves a block that has lost lock far
-outside. Taking the variance of 1024-column blocks rather than of single
-columns allows for the bursts of error events. Errors are counted on the
-detected tracks over columns that are not erased.
+per sign and mode, and count the errors of every 1024-column block on the
+detected tracks over columns that are not erased. Float sectors in which a
+block has a quarter of its bits wrong have lost lock themselves and are left
+out. With ``M`` and ``V`` the mean and variance of the errors per
+1024-column block, a sector may have at most ``32 * M + 3.09 * sqrt(32 * V)``
+errors, a one-sided normal bound at 99.9%. Taking the variance of
+1024-column blocks rather than of single columns allows for the bursts of
+error events.
+
+Every block may have at most the larger of ``M + 5 * sqrt(V)`` and 1.25
+times the worst float block. The block bound is looser because the first
+block of a sector holds the end of the loop's pull-in and has a longer tail
+(the worst float dual-reader block, 65 errors, lies 6.6 standard deviations
+up, and in the testbench the worst dual-reader block is often the one at
+column 0). A block that has lost lock has about half of its bits wrong, far
+outside either bound.
 
 .. list-table::
    :header-rows: 1
@@ -162,31 +166,31 @@ detected tracks over columns that are not erased.
      - Block limit
    * - Conventional
      - 5 of 8
-     - 4.31%
-     - 44.2
-     - 114.8
-     - 1,601
-     - 98
+     - 4.01%
+     - 41.1
+     - 103.2
+     - 1,492
+     - 147
    * - SRTR
      - 8 of 8
-     - 5.14%
-     - 105.2
-     - 322.6
-     - 3,681
-     - 195
+     - 4.93%
+     - 101.0
+     - 325.9
+     - 3,547
+     - 191
    * - Dual-reader
      - 8 of 8
-     - 1.57%
-     - 32.2
-     - 102.2
-     - 1,208
-     - 83
+     - 0.98%
+     - 20.1
+     - 46.8
+     - 761
+     - 81
 
 The float model loses lock in three of the four conventional sectors at
--0.1%, and one of its conventional sectors in lock has a block of 122 errors,
-above the block limit. The conventional entries are expected to fail until
-the timing loop is fixed, and they are listed as known issues in
-``dv/run_tests.py``.
+-0.1%. The conventional entries are expected to fail until the timing loop
+is fixed, and they are listed as known issues in ``dv/run_tests.py``. The
+erased columns (0.5 to 1.3% of every clean sector, see the known issues)
+count as columns without errors, as in the testbench.
 
 The figures come from ``python3 dv/model/srdc_float.py --clean --snr 30
 --freq 0.001 -0.001 --columns 32768 --sectors 4``.

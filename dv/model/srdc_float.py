@@ -594,8 +594,9 @@ def chain_sector(mode, snr_db, columns, freq_offset, rng):
 
 def chain_errors(afe, data, mode, bins, bank, fixed):
     """Bit errors per column of one sector through the front end, equalizer
-    and detector, with the stages named in fixed run bit-exact. Returns None
-    when the sync mark is missed."""
+    and detector, with the stages named in fixed run bit-exact, and the
+    erased columns, whose errors are not counted (as at the top level).
+    Returns None when the sync mark is missed."""
     cfg = testbench_config(mode)
     columns = data.shape[1]
     tracks = len(data)
@@ -615,7 +616,39 @@ def chain_errors(afe, data, mode, bins, bank, fixed):
         start = model.init_state(SYNC_PATTERN, mode == MODE_CONV)
         hard, _ = detect_sector(fe["x0"], fe["x1"], fe["erase"], columns, mode, [b["float"] for b in bins], banks, start)
         hard = hard[:, :tracks]
-    return (hard != data.T).sum(axis=1)
+    erased = np.asarray(fe["erase"][model.EQ_HIST :], dtype=bool)
+    return np.where(erased, 0, (hard != data.T).sum(axis=1)), erased
+
+
+def interpolation_floor(tables, bank, columns=8192, seed=11):
+    """Dual-reader bit errors without noise: the readback taken exactly at
+    the column centres, and cubic interpolation of a 1.2 samples per column
+    grid at the same points, both through the float equalizer and detector."""
+    rng = np.random.default_rng(seed)
+    data = rng.integers(0, 2, (2, columns))
+    islands = testbench_media(data, PREAMBLE_LEN, SYNC_PATTERN, 400, rng)
+    entries = [b["float"] for b in tables["sets"]["dual"]["bins"]]
+    centres = (PREAMBLE_LEN + 16 + np.arange(columns)) * BIT_PITCH
+    pitch = BIT_PITCH / 1.2
+    grid = np.arange(int(islands["bits"].shape[1] * 1.2)) * pitch
+    heads = (0.0, TRACK_PITCH)
+    exact = [readback_at(islands, MODE_DUAL, y, centres) * ADC_GAIN for y in heads]
+    interpolated = []
+    for y in heads:
+        samples = readback_at(islands, MODE_DUAL, y, grid) * ADC_GAIN
+        position = centres / pitch
+        base = np.floor(position).astype(np.int64)
+        frac = position - base
+        a, b, c, e = (samples[base + i] for i in (-1, 0, 1, 2))
+        interpolated.append(b + frac * ((c - a) + frac * ((2 * a - 5 * b + 4 * c - e) + frac * (-a + 3 * b - 3 * c + e))) / 2)
+    start = model.init_state(SYNC_PATTERN, False)
+    banks = [bank] * ((columns + SEG_BODY - 1) // SEG_BODY)
+    errors = []
+    for lanes_in in (exact, interpolated):
+        x0, x1 = (np.concatenate([np.zeros(model.EQ_HIST), lane]) for lane in lanes_in)
+        hard, _ = detect_sector(x0, x1, np.zeros(columns + model.EQ_HIST, dtype=bool), columns, MODE_DUAL, entries, banks, start)
+        errors.append(int((hard[:, :2] != data.T).sum()))
+    return errors[0], errors[1], data.size
 
 
 def snr_at(snrs, bers, level):
@@ -661,21 +694,25 @@ def chain_point(mode, snr, columns, sectors, tables, bank, freq_offset, fixed_si
     for sector in range(sectors):
         rng = np.random.default_rng(2000 + 1000 * sector + int(10 * snr))
         afe, data = chain_sector(mode, snr, columns, freq_offset, rng)
-        for side, stages in enumerate((fixed_side, float_side)):
-            errors = chain_errors(afe, data, mode, bins, bank, stages)
-            # A missed mark counts as a coin flip on every bit
-            counts[side] += data.size // 2 if errors is None else int(errors.sum())
-        counts[2] += data.size
+        results = [chain_errors(afe, data, mode, bins, bank, stages) for stages in (fixed_side, float_side)]
+        if any(result is None for result in results):
+            raise ValueError(f"sync mark missed at {snr} dB in sector {sector}")
+
+        # Both sides see the same erasure flags, so both count the bits of the same columns
+        for side, (errors, _) in enumerate(results):
+            counts[side] += int(errors.sum())
+        counts[2] += int(np.sum(~results[0][1])) * len(data)
     return tuple(counts)
 
 
 # A 1024-column block with this share of its bits in error has lost lock
 LOCK_LOST = 0.25
 # Bounds in standard deviations above the mean: 99.9% one-sided for a sector, and five for a
-# 1024-column block, whose counts have a longer tail than a normal one (the worst float
-# dual-reader block in 256 at 30 dB reaches 3.9)
+# 1024-column block. The first block of a sector holds the end of the loop's pull-in and has a
+# longer tail, so a block may also reach the float model's own worst block with a margin.
 SECTOR_QUANTILE = 3.09
 BLOCK_QUANTILE = 5.0
+WORST_MARGIN = 1.25
 # Relock block bound in standard deviations above the mean, high enough that dozens of clean
 # 64-column blocks after an asperity seldom trip it
 RELOCK_QUANTILE = 6.0
@@ -696,13 +733,15 @@ def clean_rates(args, tables):
             for sector in range(args.sectors):
                 rng = np.random.default_rng(5000 + 100 * sector + mode + (50 if freq < 0 else 0))
                 afe, data = chain_sector(mode, args.snr[0], args.columns, freq, rng)
-                errors = chain_errors(afe, data, mode, bins, bank, ())
-                if errors is None:
+                result = chain_errors(afe, data, mode, bins, bank, ())
+                if result is None:
                     print(f"{name} {freq:+.4f} sector {sector}: sync mark missed")
                     continue
+                errors, erased = result
                 worst = errors[: len(errors) // 1024 * 1024].reshape(-1, 1024).sum(axis=1).max()
                 lost = worst > LOCK_LOST * 1024 * tracks
                 print(f"{name} {freq:+.4f} sector {sector}: {errors.sum()} errors in {errors.size * tracks} bits, "
+                      f"{erased.sum()} columns erased, "
                       f"worst 1024-column block {worst}{', lock lost' if lost else ''}", flush=True)
                 if not lost:
                     kept.append(errors)
@@ -712,7 +751,7 @@ def clean_rates(args, tables):
         blocks = np.concatenate([e[: len(e) // 64 * 64].reshape(-1, 64).sum(axis=1) for e in kept])
         long_blocks = np.concatenate([e[: len(e) // 1024 * 1024].reshape(-1, 1024).sum(axis=1) for e in kept])
         bits = sum(e.size for e in kept) * tracks
-        print(f"{name}: {len(kept)} sectors in lock, {bits} bits, rate {blocks.sum() / bits:.4f}")
+        print(f"{name}: {len(kept)} sectors in lock, {bits} bits, rate {blocks.sum() / bits:.4f} (erased columns counted as bits without errors)")
         block_bound = int(blocks.mean() + RELOCK_QUANTILE * blocks.std())
         print(f"{name}: per 64-column block mean {blocks.mean():.3f} variance {blocks.var():.3f}, "
               f"bound {block_bound} ({np.sum(blocks > block_bound)} of {len(blocks)} float blocks above it)")
@@ -721,7 +760,7 @@ def clean_rates(args, tables):
         # 1024-column blocks and not that of the 64-column ones
         per_sector = args.columns // 1024
         sector_limit = per_sector * long_blocks.mean() + SECTOR_QUANTILE * np.sqrt(per_sector * long_blocks.var())
-        block_limit = long_blocks.mean() + BLOCK_QUANTILE * long_blocks.std()
+        block_limit = max(long_blocks.mean() + BLOCK_QUANTILE * long_blocks.std(), WORST_MARGIN * long_blocks.max())
         worst_sector = max(int(e.sum()) for e in kept)
         print(f"{name}: per 1024-column block mean {long_blocks.mean():.1f} variance {long_blocks.var():.1f}, "
               f"bound {block_limit:.0f} (float worst {long_blocks.max()}); per {args.columns}-column sector "
@@ -769,6 +808,11 @@ def main(argv=None):
     def chain(snr):
         return chain_point(args.mode, snr, args.columns, args.chain_sectors, tables, args.bank,
                            args.freq[0], fixed_side, ())
+
+    if not swapped:
+        exact, interpolated, bits = interpolation_floor(tables, args.bank)
+        print(f"dual-reader without noise: {exact} errors in {bits} bits at the column centres, "
+              f"{interpolated} after cubic interpolation from 1.2 samples per column")
 
     # The whole chain gets a second, higher BER where its error floor keeps it above the target
     losses = []

@@ -36,9 +36,9 @@ def test_float_chain_decodes_like_the_fixed_one(mode):
     bins = tables["sets"][{0: "conv", 1: "srtr", 2: "dual"}[mode]]["bins"]
     rng = np.random.default_rng(50 + mode)
     afe, data = flt.chain_sector(mode, 30.0, 2048, 0.001, rng)
-    fixed = flt.chain_errors(afe, data, mode, bins, 1, flt.CHAIN_STAGES)
-    real = flt.chain_errors(afe, data, mode, bins, 1, ())
-    assert fixed is not None and real is not None
+    fixed, fixed_erased = flt.chain_errors(afe, data, mode, bins, 1, flt.CHAIN_STAGES)
+    real, real_erased = flt.chain_errors(afe, data, mode, bins, 1, ())
+    assert np.array_equal(fixed_erased, real_erased)
     assert real.sum() < 0.08 * data.size
     assert abs(int(fixed.sum()) - int(real.sum())) < 0.2 * real.sum() + 10
 

@@ -361,14 +361,14 @@ real relock_variance[3];
 int relock_bound[3];
 
 // Dual-reader at 30 dB without frequency offset
-localparam real RelockMean30 = 1.999;
-localparam real RelockVariance30 = 4.515;
-localparam int RelockBound30 = 14;
+localparam real RelockMean30 = 1.246;
+localparam real RelockVariance30 = 1.456;
+localparam int RelockBound30 = 8;
 
 // Every mode at 18 dB with 0.1% frequency offset
-localparam real RelockMean18[3] = '{3.790, 11.383, 3.854};
-localparam real RelockVariance18[3] = '{4.704, 33.816, 8.380};
-localparam int RelockBound18[3] = '{16, 46, 21};
+localparam real RelockMean18[3] = '{3.373, 10.777, 2.408};
+localparam real RelockVariance18[3] = '{3.933, 32.365, 3.108};
+localparam int RelockBound18[3] = '{15, 44, 12};
 
 // One-sided normal quantile of the run bound (99.9%)
 localparam real RunQuantile = 3.09;
@@ -496,8 +496,8 @@ endtask
 // Bounds of a 32,768-column sector in lock, from the float model on the testbench plant at 30 dB
 // and 0.1% frequency offset: errors per sector and per 1024-column block, indexed by mode
 localparam int HoldBlock = 1024;
-localparam int HoldSectorLimit[3] = '{1601, 3681, 1208};
-localparam int HoldBlockLimit[3] = '{98, 195, 83};
+localparam int HoldSectorLimit[3] = '{1492, 3547, 761};
+localparam int HoldBlockLimit[3] = '{147, 191, 81};
 
 // One long sector at a frequency offset, every block of it held to the float model's bound
 task automatic test_lock_hold();
