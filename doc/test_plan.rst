@@ -195,6 +195,60 @@ count as columns without errors, as in the testbench.
 The figures come from ``python3 dv/model/srdc_float.py --clean --snr 30
 --freq 0.001 -0.001 --columns 32768 --sectors 4``.
 
+Fixed-point loss
+----------------
+
+``make fxloss`` compares the bit-exact model with the floating-point model
+in dual-reader mode, in two ways, and passes only if both reach BER 1e-3 and
+the bit-exact one needs at most 0.3 dB more SNR there.
+
+The first comparison feeds both detectors the same column-synchronous
+samples. The plant is sampled at the column centres and quantized by the
+ADC, so only the equalizer and detector differ. Each SNR point counts
+262,144 bits (eight 16,384-column sectors, two tracks).
+
+The second runs the whole chain from ADC samples on the testbench plant
+with +0.1% frequency offset and the testbench's register settings: ingress,
+timing recovery, equalizer and detector. The float side uses the front end
+of ``dv/model/srdc_float.py``, which has the loop structure of the
+specification's front end in floating point with no quantization of
+internal values (the ADC codes stay 8-bit, because the converter belongs to
+the plant). Each point counts about 127,000 bits (four 16,384-column
+sectors, two tracks, over the columns that are not erased). Both sides see
+the same erasure flags, because the flags come from the raw ADC codes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Samples
+     - Bits per point
+     - SNR at BER 1e-3, bit-exact
+     - SNR at BER 1e-3, float
+     - Loss
+   * - Column-synchronous
+     - 262,144
+     - 22.61 dB
+     - 22.68 dB
+     - -0.07 dB
+   * - Whole chain, +0.1%
+     - about 127,000
+     - not reached
+     - not reached
+     - 0.00 dB at BER 2e-2 (17.85 dB against 17.84 dB)
+
+The whole chain never reaches BER 1e-3 in either model. Its error rate
+falls from 4.2% at 13 dB to 1.5% at 21 dB and is still 0.98% at 30 dB in
+the float model, so we give the gap at BER 2e-2 as well. At every point the
+error rates of the two models are within 2% of each other, so the front
+end's fixed-point arithmetic costs nothing measurable and no stage needs to
+be widened. A noiseless run, also printed by ``make fxloss``,
+shows where the floor comes from: the float equalizer and detector make no
+error on samples taken at the column centres, but 99 errors in 16,384 bits
+(0.6%) on cubic interpolation from the 1.2 samples per column of
+dual-reader mode at 2.0 G columns per second. The bank tables are designed
+on centred samples. ``make fxloss`` exits 1 until the whole chain reaches
+1e-3. It takes about five minutes.
+
 Planned cases
 -------------
 
