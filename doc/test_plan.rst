@@ -187,8 +187,9 @@ outside either bound.
      - 81
 
 The float model loses lock in three of the four conventional sectors at
--0.1%. The conventional entries are expected to fail until the timing loop
-is fixed, and they are listed as known issues in ``dv/run_tests.py``. The
+-0.1%. In the testbench two of the eight conventional entries (seeds 31
+and 36) lose lock, and they are listed as known issues in
+``dv/run_tests.py`` until the timing loop is fixed. The
 erased columns (0.5 to 1.3% of every clean sector, see the known issues)
 count as columns without errors, as in the testbench.
 

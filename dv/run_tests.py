@@ -32,10 +32,11 @@ KNOWN_ISSUES = {
                      "fault and not the RTL.",
 }
 # The conventional-mode timing loop loses lock at 0.1% frequency offset, in the float model too
-for seed in range(31, 39):
+for seed, column in ((31, "1,024"), (36, "25,600")):
     KNOWN_ISSUES[f"lock_hold {seed}"] = (
-        "conventional-mode timing loop loses lock at 0.1% frequency offset (the float model "
-        "loses it as well, so the loop design is at fault)")
+        f"conventional-mode timing loop loses lock at 0.1% frequency offset (half the bits of the "
+        f"block at column {column} are wrong). The output matches the model and the float model "
+        f"loses lock as well, so the loop design is at fault")
 KNOWN_ISSUES["asperity_relock_all 25"] = (
     "conventional-mode timing loop loses lock at 0.1% frequency offset before the asperities "
     "(errors reach one half of the bits from about column 700), so relock cannot be judged")
