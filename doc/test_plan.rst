@@ -152,7 +152,7 @@ block of a sector holds the end of the loop's pull-in and has a longer tail
 (the worst float dual-reader block, 65 errors, lies 6.6 standard deviations
 up, and in the testbench the worst dual-reader block is often the one at
 column 0). A block that has lost lock has about half of its bits wrong, far
-outside either bound.
+outside either bound. Both limits are rounded to whole errors.
 
 .. list-table::
    :header-rows: 1
@@ -170,7 +170,7 @@ outside either bound.
      - 41.1
      - 103.2
      - 1,492
-     - 147
+     - 148
    * - SRTR
      - 8 of 8
      - 4.93%

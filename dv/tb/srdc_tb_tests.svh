@@ -497,7 +497,7 @@ endtask
 // and 0.1% frequency offset: errors per sector and per 1024-column block, indexed by mode
 localparam int HoldBlock = 1024;
 localparam int HoldSectorLimit[3] = '{1492, 3547, 761};
-localparam int HoldBlockLimit[3] = '{147, 191, 81};
+localparam int HoldBlockLimit[3] = '{148, 191, 81};
 
 // One long sector at a frequency offset, every block of it held to the float model's bound
 task automatic test_lock_hold();
