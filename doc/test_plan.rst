@@ -123,9 +123,20 @@ the model's.
        warm-up of another) and across segment edges, bit-exact, with zero
        LLRs on every erased column.
    * - ``asperity_relock``
-     - 64- and 256-sample asperities on one and on both readers, measuring
-       where the bit errors per 64-column block return to their level before
-       the asperity, against the relock rule of the specification.
+     - 64- and 256-sample asperities on one and on both readers in
+       dual-reader mode at 30 dB, measuring the relock column against the
+       relock rule of the specification.
+   * - ``asperity_relock_all``
+     - One mode per entry at the plant's 18 dB and 0.1% frequency offset,
+       three 6,144-column sectors with asperities on both readers: 64 and
+       256 samples from column 1,600, and 256 samples from column 0, right
+       after the sync mark. Relock is checked against the specification's
+       rule and the relock column of each sector is printed.
+   * - ``lock_hold``
+     - One 32,768-column sector per entry in the mode given by the entry, at
+       +0.1% or -0.1% frequency offset, with its bit errors against the
+       written data held to the lock limits below. There are four seeds per
+       mode and sign, 24 entries, which take about 75 s together at ``-j 2``.
    * - ``throughput``
      - 16 back-to-back 4 KiB sectors mixing all modes at their highest
        rates, 0.1% frequency offset, ready dropped for 10% of cycles. The
@@ -140,6 +151,126 @@ the model's.
        one. Reads the status records and expects at least one loop slip in
        that sector and none in the others. Bits are not checked, since the
        jumped sector can decode one column off.
+
+Lock limits
+-----------
+
+``lock_hold`` holds a sector to the error level that the floating-point
+model reaches on the same plant. We run the float whole chain (ADC samples
+through the float front end, equalizer and detector) on the testbench plant
+at 30 dB with +0.1% and -0.1% frequency offset, four 32,768-column sectors
+per sign and mode, and count the errors of every 1024-column block on the
+detected tracks over columns that are not erased. Float sectors in which a
+block has a quarter of its bits wrong have lost lock themselves and are left
+out. With ``M`` and ``V`` the mean and variance of the errors per
+1024-column block, a sector may have at most ``32 * M + 3.09 * sqrt(32 * V)``
+errors, a one-sided normal bound at 99.9%. Taking the variance of
+1024-column blocks rather than of single columns allows for the bursts of
+error events.
+
+Every block may have at most the larger of ``M + 5 * sqrt(V)`` and 1.25
+times the worst float block. The block bound is looser because the first
+block of a sector holds the end of the loop's pull-in and has a longer tail
+(the worst float dual-reader block, 65 errors, lies 6.6 standard deviations
+up, and in the testbench the worst dual-reader block is often the one at
+column 0). A block that has lost lock has about half of its bits wrong, far
+outside either bound. Both limits are rounded to whole errors.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Float sectors in lock
+     - Float error rate
+     - ``M``
+     - ``V``
+     - Sector limit
+     - Block limit
+   * - Conventional
+     - 5 of 8
+     - 4.01%
+     - 41.1
+     - 103.2
+     - 1,492
+     - 148
+   * - SRTR
+     - 8 of 8
+     - 4.93%
+     - 101.0
+     - 325.9
+     - 3,547
+     - 191
+   * - Dual-reader
+     - 8 of 8
+     - 0.98%
+     - 20.1
+     - 46.8
+     - 761
+     - 81
+
+The float model loses lock in three of the four conventional sectors at
+-0.1%. In the testbench two of the eight conventional entries (seeds 31
+and 36) lose lock, and they are listed as known issues in
+``dv/run_tests.py`` until the timing loop is fixed. The
+erased columns (0.5 to 1.3% of every clean sector, see the known issues)
+count as columns without errors, as in the testbench.
+
+The figures come from ``python3 dv/model/srdc_float.py --clean --snr 30
+--freq 0.001 -0.001 --columns 32768 --sectors 4``.
+
+Fixed-point loss
+----------------
+
+``make fxloss`` compares the bit-exact model with the floating-point model
+in dual-reader mode, in two ways, and passes only if both reach BER 1e-3 and
+the bit-exact one needs at most 0.3 dB more SNR there.
+
+The first comparison feeds both detectors the same column-synchronous
+samples. The plant is sampled at the column centres and quantized by the
+ADC, so only the equalizer and detector differ. Each SNR point counts
+262,144 bits (eight 16,384-column sectors, two tracks).
+
+The second runs the whole chain from ADC samples on the testbench plant
+with +0.1% frequency offset and the testbench's register settings: ingress,
+timing recovery, equalizer and detector. The float side uses the front end
+of ``dv/model/srdc_float.py``, which has the loop structure of the
+specification's front end in floating point with no quantization of
+internal values (the ADC codes stay 8-bit, because the converter belongs to
+the plant). Each point counts about 127,000 bits (four 16,384-column
+sectors, two tracks, over the columns that are not erased). Both sides see
+the same erasure flags, because the flags come from the raw ADC codes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Samples
+     - Bits per point
+     - SNR at BER 1e-3, bit-exact
+     - SNR at BER 1e-3, float
+     - Loss
+   * - Column-synchronous
+     - 262,144
+     - 22.61 dB
+     - 22.68 dB
+     - -0.07 dB
+   * - Whole chain, +0.1%
+     - about 127,000
+     - not reached
+     - not reached
+     - 0.00 dB at BER 2e-2 (17.85 dB against 17.84 dB)
+
+The whole chain never reaches BER 1e-3 in either model. Its error rate
+falls from 4.2% at 13 dB to 1.5% at 21 dB and is still 0.98% at 30 dB in
+the float model, so we give the gap at BER 2e-2 as well. At every point the
+error rates of the two models are within 2% of each other, so the front
+end's fixed-point arithmetic costs nothing measurable and no stage needs to
+be widened. A noiseless run, also printed by ``make fxloss``,
+shows where the floor comes from: the float equalizer and detector make no
+error on samples taken at the column centres, but 99 errors in 16,384 bits
+(0.6%) on cubic interpolation from the 1.2 samples per column of
+dual-reader mode at 2.0 G columns per second. The bank tables are designed
+on centred samples. ``make fxloss`` exits 1 until the whole chain reaches
+1e-3. It takes about five minutes.
 
 Planned cases
 -------------
