@@ -9,7 +9,7 @@ LINT_BUILDS := rtl/srdc.f:srdc_top rtl/srdc_engine.f:srdc_engine rtl/srdc_sova.f
 	rtl/srdc_eq2d.f:srdc_eq2d rtl/srdc_detector.f:srdc_detector rtl/srdc_frontend.f:srdc_frontend \
 	rtl/srdc_seqregs.f:srdc_sequencer rtl/srdc_seqregs.f:srdc_regs
 
-.PHONY: all lint test elab mutants fxloss offset-study synth test-model test-engine test-sova test-eq \
+.PHONY: all lint test elab mutants formal fxloss offset-study synth test-model test-engine test-sova test-eq \
 	test-detector test-seqregs test-timing test-top test-long clean
 
 all: lint test elab
@@ -58,6 +58,9 @@ elab:
 
 mutants:
 	$(PYTHON) dv/mutants/run.py
+
+formal:
+	$(PYTHON) dv/formal/run.py
 
 # Synthesis and pre-placement timing on ASAP7, outside CI
 SYNTH_FLOW = TERM=xterm $(MAKE) -C build/synth -f $(FLOW_HOME)/Makefile \

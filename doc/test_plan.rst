@@ -119,6 +119,105 @@ AXI4-Stream rules and the latency from a column's last sample to its beat.
      - 16 back-to-back 4 KiB sectors mixing all modes at their highest
        rates, 0.1% frequency offset, ready dropped for 10% of cycles.
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on small wrappers in ``dv/formal/``. Each
+wrapper instantiates one RTL module at reduced parameters where the module
+has them, adds the bookkeeping a property needs (a reference level, a
+tracked word, the port state one clock back) and states every property as
+one expression. The same expressions are concurrent assertions when
+Verilator builds the wrapper, and ``make formal`` runs that build too.
+
+The FIFO order proof tracks one word. The wrapper picks any accepted push
+as the tracked word, remembers its data and counts the words ahead of it.
+The word must stay inside, and once nothing is ahead of it, it must be at
+the head. Since the word and its data are free choices of the solver, this
+covers every word, so the FIFO delivers exactly what was accepted, in order,
+with nothing lost or repeated.
+
+Each proof has a control run that drops an assumption or shifts the
+bookkeeping by one, and the control must fail. The runner fails on any
+failed, undecided, missing or timed-out proof and on a control that passes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 20 16 14 16
+
+   * - Property
+     - Module and size
+     - Engine
+     - Depth
+     - Result
+   * - ``count_o``, ``full_o`` and ``empty_o`` match a reference level
+     - ``srdc_fifo``, depth 4 and 3, 4-bit words
+     - abc pdr
+     - unbounded
+     - proved
+   * - The tracked word stays inside and is at the head once the words
+       ahead of it have left
+     - ``srdc_fifo``, depth 4 and 3, 4-bit words
+     - abc pdr
+     - unbounded
+     - proved
+   * - A refused beat keeps TVALID and the same TDATA, TKEEP, TLAST and
+       TUSER until TREADY, unless ``flush_i`` is asserted
+     - ``srdc_out_fifo``, data area 4, reserve 2
+     - abc pdr
+     - unbounded
+     - proved
+   * - Every pushed TLAST is written to the RAM, as a data beat or as a
+       closing beat from the reserve
+     - ``srdc_out_fifo``, data area 4, reserve 2
+     - abc pdr
+     - unbounded
+     - proved
+   * - After a dropped data beat, every later write of that packet has
+       TKEEP zero, so the written columns are a prefix
+     - ``srdc_out_fifo``, data area 4, reserve 2
+     - abc pdr
+     - unbounded
+     - proved
+   * - The level never exceeds the RAM depth
+     - ``srdc_out_fifo``, data area 4, reserve 2
+     - abc pdr
+     - unbounded
+     - proved
+   * - No survivor bank sees more than one of the ACS write, the seek read
+       and the decode read in a clock
+     - ``srdc_sova``, full size
+     - smtbmc yices
+     - unbounded (1-induction)
+     - proved
+
+The output FIFO proofs assume what the reassembly promises: a closing beat
+is pushed one clock after ``close_ready_o`` was seen high, and a TKEEP-zero
+beat is always a closing beat and never falls inside a packet. The
+reassembly side of that promise is not proved. Without the first
+assumption the control run loses a TLAST within 7 clocks. The survivor bank
+proof is inductive in one step because the write, seek and decode banks are
+``slot_q``, ``slot_q - 1`` and ``slot_q - 3``. Its control run only shows
+that the banks are written, since a bank read needs three slots of 64 steps
+first.
+
+``make formal`` also runs ``dv/mutants/equiv/prove.py``, which proves the
+two waived mutants of the mutant table equivalent. M13 is proved on
+``srdc_engine`` with abc pdr. M28 (``found_q`` reset to 1 in
+``srdc_col_assembly``) is proved on a miter of the original and the mutated
+module at full size, by k-induction with smtbmc yices at depth 1. The miter
+starts both copies in reset with the same contents in the registers that
+have no reset (the sample ring and the retire holding registers). It checks
+that all outputs match, that every other register matches and that
+``found_q`` differs only while ``open_q`` and ``abort_q`` are low. Its
+control puts the same fault on the clear at the run start and must fail,
+which it does on the outputs at step 3. ``prove.py --controls`` runs every
+control.
+
+A whole ``make formal`` takes 3 minutes 25 seconds on two cores, almost all
+of it in the two waiver proofs. Not yet proved: the reassembly's dispatch
+order, the sequencer's context slots, and one TLAST per sector at the
+AXI4-Stream port.
+
 Planned cases
 -------------
 

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Prove that the reset value of the engine's lag-two registers is never read (mutant M13)."""
+"""Prove the waived mutants equivalent with SymbiYosys (M13 and M28)."""
 
 import argparse
 import os
@@ -11,53 +11,116 @@ import sys
 HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 WORK = ROOT / "build" / "mutants" / "equiv"
-ENGINE = ROOT / "rtl" / "srdc_engine.sv"
 
-# Task name and the status sby must report for it
-TASKS = {"proof": "PASS", "cur_control": "FAIL", "prev_control": "FAIL"}
+sys.path.insert(0, str(HERE.parent))
+from draw import read_table  # noqa: E402
 
 
-def patch_engine(dest):
+def only_line(lines, text, after=None):
+    """Index of the one line that reads text, or of the first one after the line that reads after."""
+    start = 0
+    if after is not None:
+        start = only_line(lines, after) + 1
+        hits = [i for i in range(start, len(lines)) if lines[i].strip() == text][:1]
+    else:
+        hits = [i for i, line in enumerate(lines) if line.strip() == text]
+    if len(hits) != 1:
+        sys.exit(f"expected one line '{text}', found {len(hits)}")
+    return hits[0]
+
+
+def replace_line(lines, index, new):
+    text = lines[index]
+    lines[index] = text[:len(text) - len(text.lstrip())] + new
+
+
+def m13_prepare(row):
     """Copy the engine with the harness included in front of its endmodule."""
-    lines = ENGINE.read_text().split("\n")
-    ends = [i for i, text in enumerate(lines) if text.strip() == "endmodule"]
-    if len(ends) != 1:
-        sys.exit(f"expected one endmodule in {ENGINE.name}, found {len(ends)}")
-    lines.insert(ends[0], '`include "l2_reset.svh"')
-    dest.write_text("\n".join(lines))
+    lines = (ROOT / "rtl" / "srdc_engine.sv").read_text().split("\n")
+    lines.insert(only_line(lines, "endmodule"), '`include "l2_reset.svh"')
+    (WORK / "srdc_engine.sv").write_text("\n".join(lines))
 
 
-def run_task(task):
+def m28_prepare(row):
+    """Write the mutant and a control copy of the column assembly under their own module name."""
+    lines = (ROOT / row["file"]).read_text().split("\n")
+
+    # The mutant as run.py applies it, on the nearest line that carries the old text
+    recorded = int(row["line"])
+    matches = sorted((abs(i + 1 - recorded), i) for i, text in enumerate(lines) if text.strip() == row["old"])
+    if not matches or (len(matches) > 1 and matches[0][0] == matches[1][0]):
+        sys.exit(f"M28: no single line of {row['file']} reads '{row['old']}'")
+    mutant = list(lines)
+    replace_line(mutant, matches[0][1], row["new"])
+
+    # The same fault on the clear at the run start must be caught, or the miter proves nothing
+    control = list(lines)
+    replace_line(control, only_line(lines, row["old"], after="if (run_start_i) begin"), row["new"])
+
+    for name, text in (("m28", mutant), ("control", control)):
+        module = only_line(text, "module srdc_col_assembly")
+        text[module] = "module srdc_col_assembly_mutant"
+        (WORK / f"srdc_col_assembly_{name}.sv").write_text("\n".join(text))
+
+
+# Per mutant: the proof files, how to prepare the copies, and the status sby must report per task
+PROOFS = {
+    "M13": {
+        "sby": "l2_reset.sby",
+        "files": ["l2_reset.svh"],
+        "prepare": m13_prepare,
+        "tasks": {"proof": "PASS", "cur_control": "FAIL", "prev_control": "FAIL"},
+    },
+    "M28": {
+        "sby": "m28_found.sby",
+        "files": ["m28_miter.sv"],
+        "prepare": m28_prepare,
+        "tasks": {"proof": "PASS", "control": "FAIL"},
+    },
+}
+
+
+def run_task(sby, task):
     # abc can hang under a long TMPDIR, so point it at /tmp
     env = dict(os.environ, TMPDIR="/tmp")
-    result = subprocess.run(["sby", "-f", "l2_reset.sby", task], cwd=WORK, env=env, capture_output=True, text=True)
-    (WORK / f"{task}.log").write_text(result.stdout + result.stderr)
-    status_file = WORK / f"l2_reset_{task}" / "status"
-    status = status_file.read_text().split()[0] if status_file.exists() else "ERROR"
-    return status
+    result = subprocess.run(["sby", "-f", sby, task], cwd=WORK, env=env, capture_output=True, text=True)
+    stem = sby.removesuffix(".sby")
+    (WORK / f"{stem}_{task}.log").write_text(result.stdout + result.stderr)
+    status_file = WORK / f"{stem}_{task}" / "status"
+    return status_file.read_text().split()[0] if status_file.exists() else "ERROR"
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("ids", nargs="*", help=f"mutants to prove, default all of {', '.join(PROOFS)}")
     parser.add_argument("--controls", action="store_true",
-                        help="also run the weakened assertions, which must fail")
+                        help="also run the control tasks, which must fail")
     args = parser.parse_args()
+    ids = args.ids or list(PROOFS)
+    unknown = [i for i in ids if i not in PROOFS]
+    if unknown:
+        print(f"no proof for {', '.join(unknown)}")
+        return 1
 
     if shutil.which("sby") is None:
         print("sby is not on PATH")
         return 1
     WORK.mkdir(parents=True, exist_ok=True)
-    patch_engine(WORK / "srdc_engine.sv")
-    for name in ("l2_reset.svh", "l2_reset.sby"):
-        shutil.copy(HERE / name, WORK / name)
+    rows = {row["id"]: row for row in read_table()}
 
-    tasks = list(TASKS) if args.controls else ["proof"]
     failed = 0
-    for task in tasks:
-        status = run_task(task)
-        ok = status == TASKS[task]
-        print(f"{task}: {status} ({'as expected' if ok else 'expected ' + TASKS[task]})")
-        failed += not ok
+    for mutant in ids:
+        proof = PROOFS[mutant]
+        proof["prepare"](rows[mutant])
+        for name in [proof["sby"]] + proof["files"]:
+            shutil.copy(HERE / name, WORK / name)
+        tasks = list(proof["tasks"]) if args.controls else ["proof"]
+        for task in tasks:
+            status = run_task(proof["sby"], task)
+            expected = proof["tasks"][task]
+            ok = status == expected
+            print(f"{mutant} {task}: {status} ({'as expected' if ok else 'expected ' + expected})", flush=True)
+            failed += not ok
     return 1 if failed else 0
 
 
