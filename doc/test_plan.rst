@@ -183,6 +183,12 @@ failed, undecided, missing or timed-out proof and on a control that passes.
      - abc pdr
      - unbounded
      - proved
+   * - The tracked RAM entry leaves at the port once, after exactly the
+       entries written before it, until a datapath reset request
+     - ``srdc_out_fifo``, data area 4, reserve 2
+     - smtbmc yices
+     - unbounded (3-induction)
+     - proved
    * - No survivor bank sees more than one of the ACS write, the seek read
        and the decode read in a clock
      - ``srdc_sova``, full size
@@ -194,7 +200,14 @@ The output FIFO proofs assume what the reassembly promises: a closing beat
 is pushed one clock after ``close_ready_o`` was seen high, and a TKEEP-zero
 beat is always a closing beat and never falls inside a packet. The
 reassembly side of that promise is not proved. Without the first
-assumption the control run loses a TLAST within 7 clocks. The survivor bank
+assumption the control run loses a TLAST within 7 clocks. The order proof
+tracks one RAM entry like the FIFO proof does, through the RAM, its read
+register and the two prefetch flops. abc pdr does not finish it, so we give
+k-induction the location of the tracked entry, the level as the RAM count
+plus the prefetched entries, and the write pointer as the read pointer plus
+the count. With the closing-beat proof above, this gives one TLAST per
+sector at the port for every run without a datapath reset request. The
+closing beat that such a request adds is not proved. The survivor bank
 proof is inductive in one step because the write, seek and decode banks are
 ``slot_q``, ``slot_q - 1`` and ``slot_q - 3``. Its control run only shows
 that the banks are written, since a bank read needs three slots of 64 steps
@@ -215,8 +228,7 @@ control.
 
 A whole ``make formal`` takes 3 minutes 25 seconds on two cores, almost all
 of it in the two waiver proofs. Not yet proved: the reassembly's dispatch
-order, the sequencer's context slots, and one TLAST per sector at the
-AXI4-Stream port.
+order and the sequencer's context slots.
 
 Planned cases
 -------------

@@ -19,7 +19,7 @@ MAX_JOBS = 2
 # drops an assumption, so it must fail, or the proof next to it says nothing.
 PROOFS = {
     "srdc_fifo.sby": {"depth4": "PASS", "depth3": "PASS", "control": "FAIL"},
-    "srdc_out_fifo.sby": {"proof": "PASS", "control": "FAIL"},
+    "srdc_out_fifo.sby": {"proof": "PASS", "order": "PASS", "control_close": "FAIL", "control_order": "FAIL"},
     "srdc_sova.sby": {"proof": "PASS", "control": "FAIL"},
 }
 
@@ -75,7 +75,7 @@ def build_wrappers(timeout):
     results = []
     for top, sources in WRAPPERS.items():
         command = ["verilator", "--lint-only", "-Wall", "--assert", f"-I{ROOT / 'rtl'}", f"-I{HERE}",
-                   str(ROOT / "rtl" / "lint.vlt"), str(HERE / "lint.vlt"), "--top-module", top]
+                   "-DORDER", str(ROOT / "rtl" / "lint.vlt"), str(HERE / "lint.vlt"), "--top-module", top]
         command += [str(ROOT / "rtl" / source) for source in sources] + [str(HERE / f"{top}.sv")]
         code, seconds = run(command, ROOT, WORK / f"{top}_verilator.log", timeout)
         status = {0: "PASS", None: "TIMEOUT"}.get(code, "FAIL")

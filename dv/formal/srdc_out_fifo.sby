@@ -1,20 +1,32 @@
 [tasks]
 proof
-control
+order
+control_close
+control_order
 
 [options]
 proof: mode prove
-control: mode bmc
-control: depth 12
+order: mode prove
+order: depth 3
+control_close: mode bmc
+control_close: depth 12
+control_order: mode bmc
+control_order: depth 12
 
 [engines]
 proof: abc pdr
-control: smtbmc yices
+order: smtbmc yices
+control_close: smtbmc yices
+control_order: smtbmc yices
 
 [script]
 proof: read_slang -DSYNTHESIS -DFORMAL srdc_pkg.sv srdc_ram_1r1w.sv srdc_out_fifo.sv srdc_out_fifo_formal.sv --top srdc_out_fifo_formal
-control: read_slang -DSYNTHESIS -DFORMAL -DCONTROL srdc_pkg.sv srdc_ram_1r1w.sv srdc_out_fifo.sv srdc_out_fifo_formal.sv --top srdc_out_fifo_formal
+order: read_slang -DSYNTHESIS -DFORMAL -DORDER srdc_pkg.sv srdc_ram_1r1w.sv srdc_out_fifo.sv srdc_out_fifo_formal.sv --top srdc_out_fifo_formal
+control_close: read_slang -DSYNTHESIS -DFORMAL -DCONTROL_CLOSE srdc_pkg.sv srdc_ram_1r1w.sv srdc_out_fifo.sv srdc_out_fifo_formal.sv --top srdc_out_fifo_formal
+control_order: read_slang -DSYNTHESIS -DFORMAL -DORDER -DCONTROL_ORDER srdc_pkg.sv srdc_ram_1r1w.sv srdc_out_fifo.sv srdc_out_fifo_formal.sv --top srdc_out_fifo_formal
 prep -flatten -top srdc_out_fifo_formal
+order: memory_map
+order: opt -fast
 
 [files]
 ../../rtl/srdc_pkg.sv

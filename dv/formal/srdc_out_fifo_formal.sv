@@ -17,7 +17,9 @@ module srdc_out_fifo_formal
     input logic                    push_has_slot_i,
     input logic    [    SlotW-1:0] push_slot_i,
     input logic                    m_axis_tready_i,
-    input logic                    flush_req_i
+    input logic                    flush_req_i,
+    // Picks the entry written in this clock as the tracked one
+    input logic                    pick_i
 );
   `include "srdc_formal.svh"
 
@@ -88,7 +90,7 @@ module srdc_out_fifo_formal
   end
 
   // The control run drops the first promise, and a closing beat must then get lost
-`ifndef CONTROL
+`ifndef CONTROL_CLOSE
   `FORMAL_ASSUME(CloseDecidedOnReady, !(push_i && push_last_i) || close_ready_q, clk_i, rst_ni)
 `endif
   `FORMAL_ASSUME(EmptyBeatCloses, !push_i || push_keep_i != '0 || push_last_i, clk_i, rst_ni)
@@ -123,6 +125,7 @@ module srdc_out_fifo_formal
 
   // TKEEP sits above last, tag, status, has_slot and slot in a RAM entry
   localparam int unsigned KeepLsb = 1 + TagW + StatusW + 1 + SlotW;
+  localparam int unsigned EntryW = AxisDataW + AxisKeepW + KeepLsb;
 
   assign written_keep = u_out_fifo.wr_entry[KeepLsb+:AxisKeepW];
 
@@ -132,7 +135,125 @@ module srdc_out_fifo_formal
     else if (push_i) dropped_q <= !push_last_i && (dropped_q || (data_beat && !u_out_fifo.wr_en));
   end
 
+  `FORMAL_ASSERT(DroppingMatches, dropped_q == u_out_fifo.dropping_q, clk_i, rst_ni)
+  `FORMAL_ASSERT(DroppingInPacket, !dropped_q || in_packet_q, clk_i, rst_ni)
   `FORMAL_ASSERT(WrittenColumnsPrefix, !(dropped_q && u_out_fifo.wr_en) || written_keep == '0,
                  clk_i, rst_ni)
+
+`ifdef ORDER
+  // Entries written and not yet taken at the port
+  // A datapath reset request adds a closing beat of its own, so we stop counting from the request
+  // until flush_i.
+  localparam int unsigned OutstandingW = $clog2(Depth + 4);
+
+  logic counting_q;
+  logic [OutstandingW-1:0] outstanding_q;
+  logic pop;
+
+  assign pop = tvalid && m_axis_tready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counting_q <= 1'b1;
+      outstanding_q <= '0;
+    end else if (flush_i) begin
+      counting_q <= 1'b1;
+      outstanding_q <= '0;
+    end else begin
+      if (flush_req_i) counting_q <= 1'b0;
+      outstanding_q <= outstanding_q + OutstandingW'(u_out_fifo.wr_en) - OutstandingW'(pop);
+    end
+  end
+
+  // Tracked entry and the entries still ahead of it
+  logic tracked_q;
+  logic [EntryW-1:0] tracked_entry_q;
+  logic [OutstandingW-1:0] ahead_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tracked_q <= 1'b0;
+      tracked_entry_q <= '0;
+      ahead_q <= '0;
+    end else if (flush_i || flush_req_i) begin
+      tracked_q <= 1'b0;
+    end else if (!tracked_q) begin
+      if (counting_q && u_out_fifo.wr_en && pick_i) begin
+        tracked_q <= 1'b1;
+        tracked_entry_q <= u_out_fifo.wr_entry;
+`ifndef CONTROL_ORDER
+        ahead_q <= outstanding_q - OutstandingW'(pop);
+`else
+        // Control run: an entry taken in the same clock is still counted ahead
+        ahead_q <= outstanding_q;
+`endif
+      end
+    end else if (pop) begin
+      if (ahead_q == '0) tracked_q <= 1'b0;
+      else ahead_q <= ahead_q - 1'b1;
+    end
+  end
+
+  // Every written entry reaches the port once and in order
+  `FORMAL_ASSERT(TrackedInside, !tracked_q || ahead_q < outstanding_q, clk_i, rst_ni)
+  `FORMAL_ASSERT(TrackedTakenInOrder,
+                 !(tracked_q && ahead_q == '0 && pop) || u_out_fifo.out_q == tracked_entry_q,
+                 clk_i, rst_ni)
+
+  // Where the tracked entry sits: the port flop, the second prefetch flop, the RAM read data, or
+  // the RAM itself counted from the read pointer. These facts make the proof inductive.
+  logic [EntryW-1:0] ram[Depth];
+  logic [EntryW-1:0] at_ahead;
+  logic [2:0] committed;
+  int unsigned ram_base, wr_expected;
+
+  always_comb begin
+    for (int i = 0; i < Depth; i++) ram[i] = u_out_fifo.u_ram.gen_flops.mem_q[i];
+  end
+
+  assign committed = 3'(u_out_fifo.out_valid_q) + 3'(u_out_fifo.next_valid_q) +
+      3'(u_out_fifo.inflight_q);
+
+  always_comb begin
+    int unsigned k;
+    k = 32'(ahead_q);
+    at_ahead = '0;
+    ram_base = 32'(u_out_fifo.rd_ptr_q);
+    if (u_out_fifo.out_valid_q && k == 0) begin
+      at_ahead = u_out_fifo.out_q;
+    end else begin
+      if (u_out_fifo.out_valid_q) k = k - 1;
+      if (u_out_fifo.next_valid_q && k == 0) begin
+        at_ahead = u_out_fifo.next_q;
+      end else begin
+        if (u_out_fifo.next_valid_q) k = k - 1;
+        if (u_out_fifo.inflight_q && k == 0) begin
+          at_ahead = u_out_fifo.rd_entry;
+        end else begin
+          if (u_out_fifo.inflight_q) k = k - 1;
+          ram_base = ram_base + k;
+          if (ram_base >= Depth) ram_base = ram_base - Depth;
+          at_ahead = ram[ram_base[$clog2(Depth)-1:0]];
+        end
+      end
+    end
+    wr_expected = 32'(u_out_fifo.rd_ptr_q) + 32'(u_out_fifo.count_q);
+    if (wr_expected >= Depth) wr_expected = wr_expected - Depth;
+  end
+
+  `FORMAL_ASSERT(OutstandingMatches,
+                 !counting_q || 32'(outstanding_q) == 32'(u_out_fifo.count_q) + 32'(committed),
+                 clk_i, rst_ni)
+  `FORMAL_ASSERT(PointersInRange,
+                 32'(u_out_fifo.wr_ptr_q) < Depth && 32'(u_out_fifo.rd_ptr_q) < Depth, clk_i,
+                 rst_ni)
+  `FORMAL_ASSERT(PointersMatch, 32'(u_out_fifo.wr_ptr_q) == wr_expected, clk_i, rst_ni)
+  `FORMAL_ASSERT(PrefetchInOrder,
+                 !counting_q || !u_out_fifo.next_valid_q || u_out_fifo.out_valid_q, clk_i, rst_ni)
+  `FORMAL_ASSERT(PrefetchBounded, committed <= 3'd2, clk_i, rst_ni)
+  `FORMAL_ASSERT(TrackedCounted, !tracked_q || counting_q, clk_i, rst_ni)
+  `FORMAL_ASSERT(TrackedLocated, !tracked_q || at_ahead == tracked_entry_q, clk_i, rst_ni)
+
+`endif
 
 endmodule
