@@ -189,6 +189,14 @@ failed, undecided, missing or timed-out proof and on a control that passes.
      - smtbmc yices
      - unbounded (3-induction)
      - proved
+   * - A context slot is given only when no sector holds it, and a held
+       slot is freed exactly once, by its sector's ``sector_done_i`` or by
+       the end of its wait for a descriptor. ``live_q`` matches the held
+       slots.
+     - ``srdc_sequencer``, full size
+     - smtbmc bitwuzla
+     - unbounded (1-induction)
+     - proved
    * - No survivor bank sees more than one of the ACS write, the seek read
        and the decode read in a clock
      - ``srdc_sova``, full size
@@ -200,18 +208,33 @@ The output FIFO proofs assume what the reassembly promises: a closing beat
 is pushed one clock after ``close_ready_o`` was seen high, and a TKEEP-zero
 beat is always a closing beat and never falls inside a packet. The
 reassembly side of that promise is not proved. Without the first
-assumption the control run loses a TLAST within 7 clocks. The order proof
-tracks one RAM entry like the FIFO proof does, through the RAM, its read
-register and the two prefetch flops. abc pdr does not finish it, so we give
-k-induction the location of the tracked entry, the level as the RAM count
-plus the prefetched entries, and the write pointer as the read pointer plus
-the count. With the closing-beat proof above, this gives one TLAST per
+assumption the control run loses a TLAST within 7 clocks.
+
+The output FIFO order proof tracks one RAM entry the way the FIFO proof
+tracks a word, through the RAM, its read register and the two prefetch
+flops. abc pdr did not finish it within minutes, so we give k-induction
+the location of the tracked entry, the level as the RAM count plus the
+prefetched entries, and the write pointer as the read pointer plus the
+count. Together with the closing-beat proof, this gives one TLAST per
 sector at the port for every run without a datapath reset request. The
-closing beat that such a request adds is not proved. The survivor bank
-proof is inductive in one step because the write, seek and decode banks are
-``slot_q``, ``slot_q - 1`` and ``slot_q - 3``. Its control run only shows
-that the banks are written, since a bank read needs three slots of 64 steps
-first.
+closing beat that such a request adds is not proved.
+
+The sequencer proof counts the sectors that hold each slot, from the slot
+grants and frees, and follows one slot that the solver picks and keeps.
+For that slot it also states where the holder is recorded: in exactly one
+entry of the tracking FIFO younger than the last datapath reset, or with
+the current sector while it waits for its descriptor. It assumes what the
+sequencer's own input assertions say about the datapath. A sector is done
+in pairing order, and never in the flush pulse, the drain or the clock of
+the flush acknowledge. The acknowledge comes only on request, a sector
+ends only once its context arrived, and the tracking FIFO never
+overflows. The control run drops the pairing order and frees a slot that
+nobody holds at step 1.
+
+The survivor bank proof is inductive in one step because the write, seek
+and decode banks are ``slot_q``, ``slot_q - 1`` and ``slot_q - 3``. Its
+control run only shows that the banks are written, since a bank read needs
+three slots of 64 steps first.
 
 ``make formal`` also runs ``dv/mutants/equiv/prove.py``, which proves the
 two waived mutants of the mutant table equivalent. M13 is proved on
@@ -226,9 +249,9 @@ control puts the same fault on the clear at the run start and must fail,
 which it does on the outputs at step 3. ``prove.py --controls`` runs every
 control.
 
-A whole ``make formal`` takes 3 minutes 25 seconds on two cores, almost all
+A whole ``make formal`` takes 3 minutes 35 seconds on two cores, almost all
 of it in the two waiver proofs. Not yet proved: the reassembly's dispatch
-order and the sequencer's context slots.
+order.
 
 Planned cases
 -------------

@@ -21,6 +21,7 @@ PROOFS = {
     "srdc_fifo.sby": {"depth4": "PASS", "depth3": "PASS", "control": "FAIL"},
     "srdc_out_fifo.sby": {"proof": "PASS", "order": "PASS", "control_close": "FAIL", "control_order": "FAIL"},
     "srdc_sova.sby": {"proof": "PASS", "control": "FAIL"},
+    "srdc_sequencer.sby": {"proof": "PASS", "control": "FAIL"},
 }
 
 # Wrappers built by Verilator with their concurrent assertions, and the RTL each one needs
@@ -29,6 +30,8 @@ WRAPPERS = {
     "srdc_out_fifo_formal": ["srdc_pkg.sv", "srdc_ram_1r1w.sv", "srdc_out_fifo.sv"],
     "srdc_sova_formal": ["srdc_pkg.sv", "srdc_ram_1p.sv", "srdc_ram_1r1w.sv", "srdc_traceback.sv",
                          "srdc_sova_rel.sv", "srdc_sova_obuf.sv", "srdc_sova.sv"],
+    "srdc_sequencer_formal": ["srdc_pkg.sv", "srdc_regs_pkg.sv", "srdc_fifo.sv", "srdc_ram_1p.sv",
+                              "srdc_sector_counters.sv", "srdc_sequencer.sv"],
 }
 
 
