@@ -126,8 +126,10 @@ Formal proofs
 wrapper instantiates one RTL module at reduced parameters where the module
 has them, adds the bookkeeping a property needs (a reference level, a
 tracked word, the port state one clock back) and states every property as
-one expression. The same expressions are concurrent assertions when
-Verilator builds the wrapper, and ``make formal`` runs that build too.
+one expression. Outside the formal build the same expressions become
+concurrent assertions, and ``make formal`` lints every wrapper with
+Verilator (``-Wall --assert``) so that they stay valid. No simulation runs
+the wrappers yet.
 
 The FIFO order proof tracks one word. The wrapper picks any accepted push
 as the tracked word, remembers its data and counts the words ahead of it.
@@ -189,6 +191,12 @@ failed, undecided, missing or timed-out proof and on a control that passes.
      - smtbmc yices
      - unbounded (3-induction)
      - proved
+   * - A TLAST is pushed only the clock after ``close_ready_i`` was high,
+       and a TKEEP-zero beat is always a TLAST outside a packet
+     - ``srdc_reassembly``, block FIFO depth 2
+     - smtbmc yices
+     - unbounded (2-induction)
+     - proved
    * - A context slot is given only when no sector holds it, and a held
        slot is freed exactly once, by its sector's ``sector_done_i`` or by
        the end of its wait for a descriptor. ``live_q`` matches the held
@@ -207,8 +215,12 @@ failed, undecided, missing or timed-out proof and on a control that passes.
 The output FIFO proofs assume what the reassembly promises: a closing beat
 is pushed one clock after ``close_ready_o`` was seen high, and a TKEEP-zero
 beat is always a closing beat and never falls inside a packet. The
-reassembly side of that promise is not proved. Without the first
-assumption the control run loses a TLAST within 7 clocks.
+reassembly proof shows these three on ``srdc_reassembly``, assuming in turn
+that the dispatch FIFO head holds until popped, that a segment record has
+a body, and that an empty-sector record never falls between the segments
+of one sector. Without the first output FIFO assumption the control run
+loses a TLAST within 7 clocks, and without the last dispatch assumption the
+reassembly control pushes an empty beat inside a packet at step 4.
 
 The output FIFO order proof tracks one RAM entry the way the FIFO proof
 tracks a word, through the RAM, its read register and the two prefetch
@@ -249,9 +261,10 @@ control puts the same fault on the clear at the run start and must fail,
 which it does on the outputs at step 3. ``prove.py --controls`` runs every
 control.
 
-A whole ``make formal`` takes 3 minutes 35 seconds on two cores, almost all
-of it in the two waiver proofs. Not yet proved: the reassembly's dispatch
-order.
+A whole ``make formal`` took 3 minutes 10 seconds on two cores in the last
+run, most of it in the M13 proof. Not yet proved: that the reassembly
+pushes the words of the records in dispatch order, and the dispatcher's
+side of the assumptions above.
 
 Planned cases
 -------------

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run the formal proofs, the waiver proofs of the mutant table and a Verilator build of the wrappers."""
+"""Run the formal proofs, the waiver proofs of the mutant table and a Verilator lint of the wrappers."""
 
 import argparse
 import concurrent.futures
@@ -15,6 +15,9 @@ ROOT = HERE.parents[1]
 WORK = ROOT / "build" / "formal"
 MAX_JOBS = 2
 
+sys.path.insert(0, str(ROOT / "dv" / "mutants"))
+from draw import read_table  # noqa: E402
+
 # Each sby file with the status every task must end in. A control task weakens the check or
 # drops an assumption, so it must fail, or the proof next to it says nothing.
 PROOFS = {
@@ -22,9 +25,13 @@ PROOFS = {
     "srdc_out_fifo.sby": {"proof": "PASS", "order": "PASS", "control_close": "FAIL", "control_order": "FAIL"},
     "srdc_sova.sby": {"proof": "PASS", "control": "FAIL"},
     "srdc_sequencer.sby": {"proof": "PASS", "control": "FAIL"},
+    "srdc_reassembly.sby": {"proof": "PASS", "control": "FAIL"},
 }
 
-# Wrappers built by Verilator with their concurrent assertions, and the RTL each one needs
+# Waived rows of the mutant table, each proved equivalent by prove.py
+WAIVERS = ["M13", "M28"]
+
+# Wrappers linted by Verilator with their concurrent assertions, and the RTL each one needs
 WRAPPERS = {
     "srdc_fifo_formal": ["srdc_fifo.sv"],
     "srdc_out_fifo_formal": ["srdc_pkg.sv", "srdc_ram_1r1w.sv", "srdc_out_fifo.sv"],
@@ -32,6 +39,7 @@ WRAPPERS = {
                          "srdc_sova_rel.sv", "srdc_sova_obuf.sv", "srdc_sova.sv"],
     "srdc_sequencer_formal": ["srdc_pkg.sv", "srdc_regs_pkg.sv", "srdc_fifo.sv", "srdc_ram_1p.sv",
                               "srdc_sector_counters.sv", "srdc_sequencer.sv"],
+    "srdc_reassembly_formal": ["srdc_pkg.sv", "srdc_fifo.sv", "srdc_reassembly.sv"],
 }
 
 
@@ -67,11 +75,11 @@ def run_sby(name, tasks, timeout):
     return results
 
 
-def run_waivers(timeout):
-    code, seconds = run([sys.executable, str(ROOT / "dv" / "mutants" / "equiv" / "prove.py")], ROOT,
-                        WORK / "waivers.log", timeout)
+def run_waiver(mutant, timeout):
+    code, seconds = run([sys.executable, str(ROOT / "dv" / "mutants" / "equiv" / "prove.py"), mutant], ROOT,
+                        WORK / f"waiver_{mutant}.log", timeout)
     status = {0: "PASS", None: "TIMEOUT"}.get(code, "FAIL")
-    return [("waived mutants (dv/mutants/equiv/prove.py)", status, "PASS", seconds)]
+    return [(f"{mutant} equivalence (dv/mutants/equiv/prove.py)", status, "PASS", seconds)]
 
 
 def build_wrappers(timeout):
@@ -82,7 +90,7 @@ def build_wrappers(timeout):
         command += [str(ROOT / "rtl" / source) for source in sources] + [str(HERE / f"{top}.sv")]
         code, seconds = run(command, ROOT, WORK / f"{top}_verilator.log", timeout)
         status = {0: "PASS", None: "TIMEOUT"}.get(code, "FAIL")
-        results.append((f"{top} Verilator build", status, "PASS", seconds))
+        results.append((f"{top} Verilator lint", status, "PASS", seconds))
     return results
 
 
@@ -100,10 +108,16 @@ def main():
         return 1
     WORK.mkdir(parents=True, exist_ok=True)
 
+    # A waived row of the mutant table needs its proof here
+    unproved = [row["id"] for row in read_table() if row["status"] == "waived" and row["id"] not in WAIVERS]
+    if unproved and not args.no_waivers:
+        print(f"waived without an equivalence proof: {', '.join(unproved)}")
+        return 1
+
     # The waiver proofs take longest, so they start first
     jobs = max(1, min(args.jobs, MAX_JOBS))
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [] if args.no_waivers else [pool.submit(run_waivers, args.timeout)]
+        futures = [] if args.no_waivers else [pool.submit(run_waiver, mutant, args.timeout) for mutant in WAIVERS]
         futures += [pool.submit(run_sby, name, tasks, args.timeout) for name, tasks in PROOFS.items()]
         futures.append(pool.submit(build_wrappers, args.timeout))
         results = [row for future in futures for row in future.result()]

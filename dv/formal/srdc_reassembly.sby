@@ -1,0 +1,27 @@
+[tasks]
+proof
+control
+
+[options]
+proof: mode prove
+proof: depth 2
+control: mode bmc
+control: depth 8
+
+[engines]
+smtbmc yices
+
+[script]
+proof: read_slang -DSYNTHESIS -DFORMAL srdc_pkg.sv srdc_fifo.sv srdc_reassembly.sv srdc_reassembly_formal.sv --top srdc_reassembly_formal
+control: read_slang -DSYNTHESIS -DFORMAL -DCONTROL srdc_pkg.sv srdc_fifo.sv srdc_reassembly.sv srdc_reassembly_formal.sv --top srdc_reassembly_formal
+prep -flatten -top srdc_reassembly_formal
+memory_map
+opt -fast
+
+[files]
+../../rtl/srdc_pkg.sv
+../../rtl/srdc_assert.svh
+../../rtl/srdc_fifo.sv
+../../rtl/srdc_reassembly.sv
+../../dv/formal/srdc_formal.svh
+../../dv/formal/srdc_reassembly_formal.sv
