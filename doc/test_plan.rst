@@ -259,7 +259,8 @@ that all outputs match, that every other register matches and that
 ``found_q`` differs only while ``open_q`` and ``abort_q`` are low. Its
 control puts the same fault on the clear at the run start and must fail,
 which it does on the outputs at step 3. ``prove.py --controls`` runs every
-control.
+control. ``make formal`` fails when a row of the mutant table is waived
+without an equivalence proof in the runner's list.
 
 A whole ``make formal`` took 3 minutes 10 seconds on two cores in the last
 run, most of it in the M13 proof. Not yet proved: that the reassembly
