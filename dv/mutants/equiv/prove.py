@@ -18,7 +18,6 @@ from draw import read_table  # noqa: E402
 
 def only_line(lines, text, after=None):
     """Index of the one line that reads text, or of the first one after the line that reads after."""
-    start = 0
     if after is not None:
         start = only_line(lines, after) + 1
         hits = [i for i in range(start, len(lines)) if lines[i].strip() == text][:1]
