@@ -50,6 +50,28 @@ the columns that are read twice. When a segment starts, the bank's targets and
 predictor taps are sent to the engine with the segment header, so a later
 table swap never reaches a segment in flight.
 
+Head-offset estimator
+---------------------
+
+The estimator sits beside the elastic buffer and sees every front-end beat
+once. It cancels what it can decide in each lane and correlates the rest with
+slicer decisions of the other track, four columns a clock, and sums the
+products over 256-column windows. A window's products are complete two
+columns after its end, so our pipeline is skewed by two columns and runs one
+extra step after a sector's last beat. Each sector's words (decision filters,
+weights and hysteresis) are read from the threshold table at its first
+history beat into one of two register sets, and the beats wait four clocks in
+a delay line so that the words are in place before the first column reaches
+the slicer. The previous sector keeps its own set while its last columns
+drain.
+
+Every finished window streams seventeen threshold words through one
+pipelined 21-by-17 multiplier, so the decision takes the same 31 clocks
+whatever its outcome. With ``bank_auto`` set, the bin after the window that
+ends a segment goes into a small FIFO as the bank of the next segment, and
+the equalizer loads that bank's coefficient set while the current segment
+still streams.
+
 Joint detector
 --------------
 

@@ -1019,8 +1019,11 @@ Coefficient ``i = (t * 2 + l) * 12 + k`` belongs to output track ``t``, lane
      - Upper threshold of bin ``bin``, 32 bits
    * - 0x3080
      - Hysteresis, bits 15:0 used, 32 bits stored
+   * - 0x3084 to 0x3098
+     - Decision filters and weights of the offset estimator, see `Table
+       words`_
 
-Addresses 0x3084 to 0x30FC are not mapped.
+Addresses 0x309C to 0x30FC are not mapped.
 
 Table read ports
 ~~~~~~~~~~~~~~~~
@@ -1066,7 +1069,7 @@ copy, so a sector that started before a swap keeps reading its own copy.
      - in
      - 6
      - ``bin * 2`` for the lower and ``bin * 2 + 1`` for the upper
-       threshold, 32 for the hysteresis
+       threshold, 32 for the hysteresis, 33 to 38 for the estimator words
    * - ``thr_gnt_o``, ``thr_rdata_o``
      - out
      - 1, 32
@@ -1853,8 +1856,6 @@ ML path and
 Head-offset estimator
 ---------------------
 
-The head-offset estimator is specified here but not yet built.
-
 The estimator picks the bank (target and equalizer pair) of every segment
 after the first from the head offset it sees in the lane samples. It works
 ahead of the equalizer, on each data column once, and decides once per
@@ -1877,7 +1878,8 @@ Windows
 Window ``w`` holds the columns ``256w`` to ``256w + 255``, so windows are
 aligned to the first data column and window ``4s + 3`` ends on the last body
 column of segment ``s``. A window that the sector's end cuts short makes no
-decision.
+decision. A sector truncated by the read gate ends at its last complete
+column, as in `Segment streams`_.
 
 Column arithmetic
 ~~~~~~~~~~~~~~~~~
@@ -1939,11 +1941,19 @@ the estimate towards the current bin, so steps settle too slowly.
 Note that ``p_l[n]`` needs ``d[n+1]``, which needs ``x[n+2]``, so the
 products of a column are complete two columns after it.
 
+Column ``n`` is excluded when any column from ``n - 2`` to ``n + 2`` is
+erased, counting only columns 0 to ``L - 1``. An excluded column's products
+``p_0[n]`` and ``p_1[n]`` are taken as zero, because they rest on samples the
+front end has flagged. At 18 dB a clipped sample is erased in most windows,
+so a window cannot simply be dropped for one erased column. Both sums lose
+the same columns, and their ratio stays unbiased.
+
 Window sums and boxcar
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Window ``w`` gives ``N_w``, the sum of ``p_0[n]`` over its 256 columns, and
-``F_w``, the same sum of ``p_1[n]``. The estimator decides on the sums over
+``F_w``, the same sum of ``p_1[n]``, and ``E_w``, the number of its excluded
+columns. A window is erased when ``E_w > 128``. The estimator decides on the sums over
 the last eight windows:
 
 .. code-block:: text
@@ -1951,8 +1961,8 @@ the last eight windows:
    BN_w = N_(w-7) + ... + N_w
    BF_w = F_(w-7) + ... + F_w
 
-Windows before the sector's first window, and windows that make no decision
-because of an erasure, count as zero. With 8-bit samples and 8-bit signed
+Windows before the sector's first window and erased windows count as
+zero. With 8-bit samples and 8-bit signed
 weights, ``|p| <= 896``, so ``N_w`` and ``F_w`` fit in 19 bits and ``BN``
 and ``BF`` in 22 bits. No sum is ever saturated.
 
@@ -1964,7 +1974,7 @@ Window ``w`` makes a decision when all of these hold:
 
 - the sector is in dual-reader mode,
 - the window is complete,
-- no column from ``256w - 2`` to ``256w + 257`` is erased,
+- the window is not erased,
 - ``BN_w > 0`` and ``BF_w > 0``.
 
 The estimator compares ``R = BN_w * 4096`` against thresholds times
@@ -1987,12 +1997,12 @@ The count is defined for any table contents. A table designed as below has
 count is the bin whose thresholds bracket the ratio. ``LOWER_0`` and
 ``UPPER_15`` are never used. The products need 40-bit signed compares.
 
-As an example, take the table of the design offset below (``HYST`` = 54),
-``BF_w`` = 150,000 and ``c`` = 4. With ``BN_w`` = 180,000 the ratio is 1.2
-(4915 in Q4.12). That is below ``LOWER_4 - HYST`` = 4981, so the bin moves,
-and since only ``LOWER_1`` to ``LOWER_3`` lie at or below 4915 the new bin
-is 3. With ``BN_w`` = 183,750 the ratio is 5017.6, which still clears 4981,
-so bin 4 stays in force although the count alone would give 3.
+As an example, take the designed table below (``HYST`` = 37),
+``BF_w`` = 150,000 and ``c`` = 4. With ``BN_w`` = 195,000 the ratio is 1.3
+(5324.8 in Q4.12). That is below ``LOWER_4 - HYST`` = 5371, so the bin
+moves, and since only ``LOWER_1`` to ``LOWER_3`` lie at or below 5324.8 the
+new bin is 3. With ``BN_w`` = 197,250 the ratio is 5386.2, which still
+clears 5371, so bin 4 stays in force although the count alone would give 3.
 
 Bank of the next segment
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2005,12 +2015,31 @@ clear the estimator still runs and reports, but every segment uses
 ``bank_init``.
 
 The decision of window ``w`` can be made once column ``256w + 257`` has
-arrived. The bin in force must change no later than 24 clocks after the
-beat that carries that column, because the equalizer waits for the bank of
-segment ``s + 1`` after it has equalized segment ``s``'s tail. The elastic
-buffer has to cover this wait plus the bank load. A schedule that fits is
-to test the current bin first and to stream ``LOWER_1`` to ``LOWER_15``
-through one pipelined multiplier only when the bin has to move.
+arrived. The bin in force changes exactly 31 clocks after the beat that
+carries that column (for a window that ends with the sector, 32 clocks
+after the sector's last beat). Every window streams seventeen threshold
+words through one pipelined multiplier, ``LOWER_c`` and ``UPPER_c`` for the
+keep test and then ``LOWER_1`` to ``LOWER_15`` for the count, so the time
+does not depend on the outcome. The threshold-table reads of a window wait
+while the estimator loads a new sector's words (seven reads at the sector's
+first history beat). That never delays a window whose bank is needed,
+because a window that ends a segment with another segment after it lies
+inside its sector.
+
+With ``bank_auto`` set, the equalizer takes segment ``s + 1`` only once the
+estimator has given its bank. Nothing is lost waiting for the tail of
+segment ``s``, which needs columns up to ``1024s + 1095`` in the buffer, 70
+columns after the deciding column. When the new bank differs from the one
+in use, its coefficient set is loaded while segment ``s`` still streams, as
+soon as the bank is known. At 2.0 G columns/s the decision and the load of
+28 words together take about 60 clocks from the deciding column, and a
+caught-up equalizer reads the tail about 21 clocks after it, so the first
+bank change leaves the equalizer about 40 clocks behind. Once it lags that
+much, the next bank is loaded before it needs it, so even a change at every
+segment boundary settles at about 40 of the roughly 100 clocks that the
+elastic buffer covers. Each 1,024-column segment gives back about 17 clocks,
+because the equalizer reads about 290 beats in the 307 clocks that a segment
+takes to arrive. Sectors with ``bank_auto`` clear never wait.
 
 Modes and sector start
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2063,8 +2092,10 @@ sector's context.
      - ``NEAR_C`` in bits 7:0, ``NEAR_S`` in bits 15:8, ``FAR_C`` in bits
        23:16 and ``FAR_S`` in bits 31:24, 8-bit signed
 
-The words at 0x3084 to 0x3098 are new. On the table read port they are
-``thr_addr`` 33 to 38, and addresses 0x309C to 0x30FC stay unmapped.
+On the table read port these words are ``thr_addr`` 33 to 38. Addresses
+0x309C to 0x30FC are not mapped. The words must be written before a
+dual-reader sector with at least one complete window starts, because the
+RAM is not reset.
 
 These are the words designed for the plant of the testbench, at 18 dB and
 the 16 bank offsets from -0.2 nm to 2.7 nm:
@@ -2084,10 +2115,10 @@ the 16 bank offsets from -0.2 nm to 2.7 nm:
    * - ``NEAR_C``, ``NEAR_S``, ``FAR_C``, ``FAR_S``
      - 22, 5, 16, 4
    * - ``LOWER_1`` to ``LOWER_15``
-     - 4505, 4675, 4851, 5035, 5225, 5423, 5629, 5843, 6065, 6296, 6536,
-       6786, 7045, 7315, 7595
+     - 5000, 5134, 5270, 5408, 5548, 5691, 5835, 5983, 6132, 6284, 6438,
+       6594, 6753, 6913, 7076
    * - ``HYST``
-     - 54
+     - 37
 
 Per-sector report
 ~~~~~~~~~~~~~~~~~
@@ -2120,12 +2151,23 @@ The words are designed offline from the plant, the same way as the bank
 table. The decision filters are least-squares estimates of each track's bit
 from the three columns of both lanes at 1.25 nm, scaled so that the largest
 tap is 15. The weights are least-squares pulse amplitudes at 1.25 nm in ADC
-steps, the centre tap and the tap of each along-track neighbour. For the
-thresholds we run the estimator at 32 offsets from -0.3 nm to 2.8 nm, fit a
-quadratic to the log of ``sum N / sum F`` against offset, and evaluate it
-halfway between neighbouring bank offsets. ``HYST`` is a quarter of the
-median threshold step. Halving or doubling it costs about one point of
-settle rate on average, and no hysteresis at all costs about four.
+steps, the centre tap and the tap of each along-track neighbour. Both come
+from ideally sampled lanes. For the thresholds we run the estimator at 32
+offsets from -0.3 nm to 2.8 nm on lanes from the fixed-point front end of
+the model (timing recovery included, with the testbench's front-end
+settings), fit a quadratic to the log of ``sum N / sum F`` against offset,
+and evaluate it halfway between neighbouring bank offsets. ``HYST`` is a
+quarter of the median threshold step. Halving or doubling it costs about
+one point of settle rate on average, and no hysteresis at all costs about
+four.
+
+We calibrate on the front end's lanes because the recovered sampling
+instants are not the ideal ones, and the ratio moves with them. At offset 0
+the front end's ratio is about 4900 against 4650 with ideal sampling, and at
+2.66 nm about 7360 against 7660, so a table fitted on ideal sampling reads
+the head about 1.5 bins too far at the low end and too near at the high
+end. The table is written by ``offset_study.py --write`` into
+``dv/tests/cases/offset_words.json``.
 
 Measured tracking
 ~~~~~~~~~~~~~~~~~
@@ -2167,6 +2209,10 @@ boxcar carried over), or, with ``--sectors``, restarts at each step with
      - Cross-track, outer track cancelled
      - 0.980
      - 0.985
+   * - Dual, ``--front-end``
+     - Cross-track, outer track cancelled
+     - 0.580
+     - 0.845
    * - SRTR
      - Even and odd energy ratio
      - 0.055
@@ -2176,12 +2222,45 @@ boxcar carried over), or, with ``--sectors``, restarts at each step with
      - 0.060
      - 0.405
 
-The target is 0.95. Dual-reader mode meets it on the script's seed, but the
-margin is small. Over five other seeds the settled rate ranges from 0.935
-to 0.985, and the hysteresis was chosen on four of the six seeds. SRTR
-misses it by far.
+The target is 0.95. With ideal sampling, dual-reader mode meets it on the
+script's seed, but the margin is small. Over five other seeds the settled
+rate ranges from 0.935 to 0.985, and the hysteresis was chosen on four of
+the six seeds. SRTR misses it by far.
 
 The lanes in this study are the plant sampled at the ideal instants and
-quantized by the ADC. Timing recovery, the ingress loops, frequency offset,
-erasures and the fixed-point front end are not in the loop, so the figure
-on the RTL is expected to be somewhat lower.
+quantized by the ADC, except with ``--front-end``, where every step is a
+sector of its own through the fixed-point front end of the model (timing
+recovery and ingress loops included, no frequency offset) and the table is
+calibrated the same way. With the front end in the loop the ratio spans
+about 4,900 to 7,400 over the bank range instead of 4,500 to 7,600, so a bin
+is about a fifth narrower, the spread of an eight-window ratio is about a
+fifth larger, and the settled rate falls to 0.58. Designing the decision filters and
+weights on the front end's lanes as well gives the same 0.58. The erasure
+rule is not applied in the study.
+
+On the RTL the same target is measured by the ``offset_track`` test at the
+top level, with the testbench's plant at 18 dB, 15 steps of 4,096 columns to
+a dual-reader sector and ``bank_init`` 0 at every sector start. The bins of
+every window are the RTL's own, and they match the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 24 24
+
+   * - Run
+     - Steps
+     - Settled
+     - Target
+   * - ``make test-long`` (seed 28)
+     - 200
+     - 0.560
+     - 0.95
+   * - ``make test`` (seed 27)
+     - 30
+     - 0.667
+     - 0.95
+
+Dual-reader mode misses the target on the RTL for the reason the
+``--front-end`` study shows. The narrower ratio range comes from the
+recovered sampling instants, and the noise of an eight-window sum then
+spans more than a bin.

@@ -69,6 +69,10 @@ Top-level tests
 with the model and also checks, without the model, one packet per sector in
 order, column counts, the bit error rate against the written bits, the
 AXI4-Stream rules and the latency from a column's last sample to its beat.
+The runner also compares the bank of every segment stream at the
+equalizer's output, the bin after every deciding window and the estimator
+fields of every status record read with the model, and the testbench checks
+that a segment stream keeps one bank.
 
 .. list-table::
    :header-rows: 1
@@ -118,6 +122,25 @@ AXI4-Stream rules and the latency from a column's last sample to its beat.
    * - ``throughput``
      - 16 back-to-back 4 KiB sectors mixing all modes at their highest
        rates, 0.1% frequency offset, ready dropped for 10% of cycles.
+   * - ``offset_switch``
+     - Automatic banks in a 6,144-column dual-reader sector whose head
+       offset rises 0.5 nm per segment, so that the bank changes at every
+       segment boundary, at 2.0 G columns/s.
+   * - ``offset_directed``
+     - An offset step at column 768 that first moves the bin in the window
+       ending on segment 0's last body column, a 256-sample asperity that
+       excludes more than half of a window's columns, and a slow ramp over 1.6 nm where the
+       hysteresis holds the bin against the count at least once. Note that
+       clipped samples are erased too, so many windows in every test make no
+       decision.
+   * - ``offset_track``
+     - The offset-tracking target at 18 dB in dual-reader mode: head offset
+       stepped every 4,096 columns to values drawn between 0 and 2.5 nm, 15
+       steps to a sector with ``bank_init`` 0. A step settles when the bin in
+       force is within one bin of the bank offset nearest the truth from the
+       window ending on the step's column 2,047 to its end. ``make test``
+       runs 30 steps and ``make test-long`` the full 200, and both must reach
+       95%.
 
 Planned cases
 -------------
@@ -130,16 +153,6 @@ These cases wait for parts that are not built yet.
 
    * - Case
      - Test to add
-   * - Bank change at every segment boundary
-     - Automatic banks with head offset stepped so that the bin moves at
-       every segment, bit-exact, with the one-bank-per-segment invariant.
-   * - Offset switch requested in a segment's last column
-     - A window decision that changes the bin on the last body column of a
-       segment, which must take effect exactly at the next segment.
-   * - Offset tracking in dual-reader mode
-     - 200 head-offset steps between 0 and 2.5 nm at 18 dB, settling within
-       one bin inside 2,048 columns in at least 95% of them, with the
-       decision-aided estimator of the specification.
    * - LMS
      - Adaptation on body columns only, frozen on erasures and when disabled,
        restarted at each sector and bank switch.

@@ -14,6 +14,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[1]
 BUILD = ROOT / "build" / "tb"
 CASES = ROOT / "dv" / "tests" / "cases"
 MODEL = ROOT / "dv" / "model" / "srdc_model.py"
+OFFSET_WORDS = CASES / "offset_words.json"
 TB_FILES = [
     "dv/tb/srdc_tb_regs_pkg.sv",
     "dv/tb/srdc_tb_pkg.sv",
@@ -30,6 +31,10 @@ KNOWN_ISSUES = {
                      "268 at 0.1% frequency offset (errors grow from column 400 and reach one half "
                      "by column 1,000). The output matches the model, so the loop gains are at "
                      "fault and not the RTL.",
+    "offset_track": "the offset-tracking target is missed on the RTL. The front end's sampling "
+                    "instants narrow the estimator's ratio range by about a fifth, and the float "
+                    "study with the front end in the loop settles only 58% of its steps. Windows, "
+                    "bins and banks match the model.",
 }
 
 # Status bits that a cut packet may add to what the model expects: TRUNCATED, OVERFLOW, FLUSHED,
@@ -154,7 +159,7 @@ def reset_outcome(folder):
     records = folder / "records.txt"
     if records.exists():
         for line in records.read_text().splitlines():
-            tag, status, _ = (int(v) for v in line.split())
+            tag, status = (int(v) for v in line.split()[:2])
             if status & ST_FLUSHED:
                 flushed.add(tag)
     resets = 0
@@ -204,6 +209,130 @@ def compare(out, expected, lenient, flushed=frozenset(), resets=0):
     return problems
 
 
+# Head-offset estimator
+
+def write_thr_script(path):
+    words = json.loads(OFFSET_WORDS.read_text())["words"]
+    path.write_text("".join(f"{index} {word}\n" for index, word in enumerate(words)))
+
+
+def read_lines(path):
+    return [line.split() for line in path.read_text().splitlines() if line.strip()] if path.exists() else []
+
+
+def record_fields(folder):
+    """Estimator fields of every status record, by tag."""
+    records = {}
+    for fields in read_lines(folder / "records.txt"):
+        if len(fields) < 8:
+            continue
+        stat = [int(v, 16) for v in fields[3:8]]
+        records.setdefault(int(fields[0]), []).append({
+            "status": int(fields[1]),
+            "final_bin": stat[0] >> 16 & 0xF,
+            "bin_valid": stat[0] >> 20 & 1,
+            "hist": [stat[1 + b // 4] >> (8 * (b % 4)) & 0xFF for b in range(16)],
+        })
+    return records
+
+
+def compare_estimator(folder, test, flushed, cut):
+    """Segment banks, window reports and record fields against the model, then the directed
+    test's own conditions on the model's windows."""
+    expected = json.loads((folder / "expected_bins.json").read_text())
+    streams = {}
+    for tag, seg, bank in read_lines(folder / "eq_banks.txt"):
+        streams.setdefault(int(tag), []).append((int(seg), int(bank)))
+    reports = {}
+    for _, tag, value in read_lines(folder / "bins.txt"):
+        reports.setdefault(int(tag), []).append(int(value))
+    records = record_fields(folder)
+    problems = []
+    for est in expected:
+        tag = est["tag"]
+        if tag in flushed or est.get("unknown"):
+            continue
+        want = list(enumerate(est["seg_banks"]))
+        got = streams.get(tag, [])
+        if got != want and not (cut and got == want[: len(got)]):
+            problems.append(f"tag {tag}: segment banks {[b for _, b in got]}, model {est['seg_banks']}")
+        decided = [b for b in est["in_force"] if b is not None]
+        got = reports.get(tag, [])
+        if got != decided and not (cut and got == decided[: len(got)]):
+            problems.append(f"tag {tag}: window bins {got}, model {decided}")
+        for record in records.get(tag, []):
+            if cut and record["status"] & CUT_STATUS:
+                continue
+            fields = {key: record[key] for key in ("final_bin", "bin_valid", "hist")}
+            model = {key: est[key] for key in ("final_bin", "bin_valid", "hist")}
+            if fields != model:
+                problems.append(f"tag {tag}: record {fields}, model {model}")
+    problems += directed_checks(test["name"], expected, records)
+    if test["name"] == "offset_track":
+        problems += tracking_rate(folder, expected, reports)
+    return problems
+
+
+# Offset tracking target: bin within one of the truth from column 2,048 of a step to its end
+BIN_CENTERS = [-0.2 + 2.9 * b / 15 for b in range(16)]
+SETTLE_WINDOW = 2048 // 256 - 1
+TRACK_TARGET = 0.95
+
+
+def tracking_rate(folder, expected, reports):
+    """Settled share of the steps, from the RTL's window reports placed by the model's windows."""
+    by_tag = {est["tag"]: est for est in expected}
+    settled = total = 0
+    problems = []
+    for tag, first, length, offset in read_lines(folder / "steps.txt"):
+        tag, first, length, offset = int(tag), int(first), int(length), float(offset)
+        est = by_tag.get(tag)
+        got = reports.get(tag, [])
+        if est is None or len(got) != sum(b is not None for b in est["in_force"]):
+            problems.append(f"tag {tag}: window reports incomplete")
+            break
+        in_force, held, index = [], est["bank_init"], 0
+        for bin_model in est["in_force"]:
+            if bin_model is not None:
+                held = got[index]
+                index += 1
+            in_force.append(held)
+        truth = min(range(16), key=lambda b: abs(BIN_CENTERS[b] - offset))
+        windows = in_force[first // 256 + SETTLE_WINDOW : (first + length) // 256]
+        settled += all(abs(b - truth) <= 1 for b in windows)
+        total += 1
+    rate = settled / total if total else 0.0
+    (folder / "tracking.txt").write_text(f"{settled} of {total} steps settled, rate {rate:.3f}\n")
+    print(f"offset tracking {folder.name}: {settled} of {total} steps settled, rate {rate:.3f}")
+    if total == 0 or rate < TRACK_TARGET:
+        problems.append(f"offset tracking {settled} of {total} steps settled ({rate:.3f}), target {TRACK_TARGET}")
+    return problems
+
+
+def directed_checks(name, expected, records):
+    """What each estimator test must exercise, judged on the model's windows."""
+    problems = []
+    dual = [est for est in expected if len(est.get("in_force", [])) > 0]
+    if name in ("offset_switch", "offset_directed") and not all(est["tag"] in records for est in dual):
+        problems.append("a status record is missing")
+    if name == "offset_switch":
+        banks = dual[0]["seg_banks"]
+        same = [s for s in range(1, len(banks)) if banks[s] == banks[s - 1]]
+        if len(banks) < 6 or same:
+            problems.append(f"segment banks {banks} do not switch at every boundary")
+    elif name == "offset_directed":
+        step, erased, ramp = dual[:3]
+        first = step["in_force"][:4]
+        if None in first or first[0] != first[1] or first[1] != first[2] or first[3] == first[2]:
+            problems.append(f"first move not in window 3: {first}")
+        if erased["in_force"][5] is not None or not erased["bin_valid"]:
+            problems.append(f"erased window: {erased['in_force']}")
+        held = [w for w, (b, c) in enumerate(zip(ramp["in_force"], ramp["counts"])) if b is not None and b != c]
+        if not held:
+            problems.append(f"no window held by the hysteresis: bins {ramp['in_force']} counts {ramp['counts']}")
+    return problems
+
+
 def run_one(test, binary, banks_info, args):
     start = time.monotonic()
     ok, message = run_checks(test, binary, banks_info, args)
@@ -219,10 +348,12 @@ def run_checks(test, binary, banks_info, args):
     tables = banks_info["tables"]
     banks = write_bank_script(folder / "banks.txt", tables, layout, rotate=False)
     write_bank_script(folder / "banks_alt.txt", tables, layout, rotate=True)
+    write_thr_script(folder / "thr.txt")
     plusargs = [f"+test={name}", f"+seed={seed}", f"+dir={folder}", f"+banks={folder / 'banks.txt'}",
-                f"+banks_alt={folder / 'banks_alt.txt'}", f"+regs={CASES / 'registers.txt'}",
+                f"+banks_alt={folder / 'banks_alt.txt'}", f"+thr={folder / 'thr.txt'}", f"+regs={CASES / 'registers.txt'}",
                 "+verilator+error+limit+100", "+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
     plusargs += [f"+{key}={value}" for key, value in banks.items()]
+    plusargs += [f"+{option}" for option in sorted(test["options"]) if "=" in option]
 
     # Simulation with the testbench's own checks
     problems = []
@@ -255,12 +386,15 @@ def run_checks(test, binary, banks_info, args):
     if result.returncode != 0 or not (folder / "expected.txt").exists():
         lines = (folder / "model.log").read_text().strip().splitlines()
         return False, "; ".join(problems + ["model failed: " + (lines[-1] if lines else "no output")])
+    flushed, resets = reset_outcome(folder)
     if (folder / "out.txt").read_bytes() != (folder / "expected.txt").read_bytes():
-        flushed, resets = reset_outcome(folder)
         differences = compare(folder / "out.txt", folder / "expected.txt", "lenient" in test["options"],
                               flushed, resets)
         if differences:
             problems.append("model: " + "; ".join(differences[:3]))
+    estimator = compare_estimator(folder, test, flushed, "lenient" in test["options"] or resets > 0)
+    if estimator:
+        problems.append("estimator: " + "; ".join(estimator[:3]))
     if problems:
         return False, "; ".join(problems)
     return True, summary

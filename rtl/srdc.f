@@ -2,6 +2,7 @@ rtl/srdc_pkg.sv
 rtl/srdc_regs_pkg.sv
 rtl/srdc_fe_pkg.sv
 rtl/srdc_eq_pkg.sv
+rtl/srdc_est_pkg.sv
 rtl/srdc_ram_1p.sv
 rtl/srdc_ram_1r1w.sv
 rtl/srdc_fifo.sv
@@ -21,6 +22,8 @@ rtl/srdc_eq_ctrl.sv
 rtl/srdc_eq_bank.sv
 rtl/srdc_eq_fir.sv
 rtl/srdc_eq2d.sv
+rtl/srdc_offset_dec.sv
+rtl/srdc_offset_est.sv
 rtl/srdc_engine_inbuf.sv
 rtl/srdc_engine_bm.sv
 rtl/srdc_engine_acs.sv

@@ -1,5 +1,6 @@
 rtl/srdc_pkg.sv
 rtl/srdc_eq_pkg.sv
+rtl/srdc_est_pkg.sv
 rtl/srdc_ram_1r1w.sv
 rtl/srdc_fifo.sv
 rtl/srdc_elastic_buf.sv

@@ -10,33 +10,36 @@ module srdc_eq_ctrl
   import srdc_pkg::*;
   import srdc_eq_pkg::*;
 (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic                        flush_i,
-    input  ctx_t         [NumSlots-1:0] ctx_i,
-    input  logic                        sec_valid_i,
-    input  eb_sector_t                  sec_i,
-    output logic                        sec_pop_o,
-    input  logic                        end_valid_i,
-    input  eb_end_t                     end_i,
-    output logic                        end_pop_o,
-    input  logic         [    PosW-1:0] wr_count_i,
-    output logic                        rd_en_o,
-    output logic         [ EbAddrW-1:0] rd_addr_o,
-    output logic                        keep_valid_o,
-    output logic         [  EbPtrW-1:0] keep_ptr_o,
-    output logic                        load_start_o,
-    output logic                        load_set_o,
-    output logic                        load_copy_o,
-    output logic         [   BankW-1:0] load_bank_o,
-    input  logic                        load_busy_i,
-    input  logic                        load_done_i,
-    input  target_pair_t [         1:0] target_i,
-    input  logic         [         1:0] set_busy_i,
-    output logic                        streaming_o,
-    output logic                        stream_set_o,
-    output logic                        tok_valid_o,
-    output eq_tok_t                     tok_o
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  logic                                   flush_i,
+    input  ctx_t                    [NumSlots-1:0] ctx_i,
+    input  logic                                   sec_valid_i,
+    input  eb_sector_t                             sec_i,
+    output logic                                   sec_pop_o,
+    input  logic                                   end_valid_i,
+    input  eb_end_t                                end_i,
+    output logic                                   end_pop_o,
+    input  logic                    [    PosW-1:0] wr_count_i,
+    output logic                                   rd_en_o,
+    output logic                    [ EbAddrW-1:0] rd_addr_o,
+    output logic                                   keep_valid_o,
+    output logic                    [  EbPtrW-1:0] keep_ptr_o,
+    output logic                                   load_start_o,
+    output logic                                   load_set_o,
+    output logic                                   load_copy_o,
+    output logic                    [   BankW-1:0] load_bank_o,
+    input  logic                                   load_busy_i,
+    input  logic                                   load_done_i,
+    input  target_pair_t            [         1:0] target_i,
+    input  logic                    [         1:0] set_busy_i,
+    output logic                                   streaming_o,
+    output logic                                   stream_set_o,
+    output logic                                   tok_valid_o,
+    output eq_tok_t                                tok_o,
+    input  logic                                   seg_bank_valid_i,
+    input  srdc_est_pkg::seg_bank_t                seg_bank_i,
+    output logic                                   seg_bank_pop_o
 );
   `include "srdc_assert.svh"
 
@@ -53,6 +56,7 @@ module srdc_eq_ctrl
   logic conv_q;
   logic copy_q;
   logic [BankW-1:0] bank_init_q;
+  logic bank_auto_q;
   logic [LlrShiftW-1:0] llr_shift_q;
   logic [StateW-1:0] init_state_q;
 
@@ -99,12 +103,18 @@ module srdc_eq_ctrl
   assign seg_none = ended && !(end_i.nbeats > seg_base);
   assign sector_final = ended && (PosW'((end_i.nbeats - 1'b1) >> 8) == PosW'(seg_q));
 
-  // Bank of the segment. Every segment takes bank_init until an offset decision drives seg_bank.
+  // Bank of the segment. With bank_auto, segments after the first wait for the estimator's entry,
+  // and the head entry while a segment streams is the next segment's, so its set loads early.
   logic seg_bank_ok;
   logic [BankW-1:0] seg_bank;
+  logic next_known;
+  logic early_need;
 
-  assign seg_bank_ok = 1'b1;
-  assign seg_bank = bank_init_q;
+  assign next_known = bank_auto_q && seg_bank_valid_i && (seg_bank_i.seq == sec_seq_q);
+  assign seg_bank_ok = (seg_q == '0) || !bank_auto_q || next_known;
+  assign seg_bank = ((seg_q == '0) || !bank_auto_q) ? bank_init_q : seg_bank_i.bank;
+  assign early_need = (state_q == CtrlStream) && next_known
+      && !(cur_valid_q && cur_bank_q == seg_bank_i.bank);
 
   logic reuse;
   logic spare_match;
@@ -118,6 +128,7 @@ module srdc_eq_ctrl
   assign spare_match = spare_valid_q && (spare_seq_q == sec_seq_q) && (spare_copy_q == copy_q)
       && (spare_bank_q == seg_bank);
   assign go = (state_q == CtrlSegWait) && seg_exists && seg_bank_ok && (reuse || spare_match);
+  assign seg_bank_pop_o = go && bank_auto_q && (seg_q != '0);
   assign new_set = reuse ? cur_set_q : !cur_set_q;
 
   // Read position in the stream
@@ -289,6 +300,7 @@ module srdc_eq_ctrl
       conv_q         <= (head_ctx.desc.mode == ModeConv);
       copy_q         <= head_ctx.table_copy;
       bank_init_q    <= head_ctx.desc.bank_init;
+      bank_auto_q    <= head_ctx.desc.bank_auto;
       llr_shift_q    <= head_ctx.det.llr_shift;
       init_state_q   <= head_init_state;
     end
@@ -320,14 +332,14 @@ module srdc_eq_ctrl
   logic spare_holds;
   logic head_reuses;
 
-  assign cur_need = (state_q == CtrlSegWait) && seg_bank_ok && !reuse;
+  assign cur_need = ((state_q == CtrlSegWait) && seg_bank_ok && !reuse) || early_need;
   assign head_reuses = cur_valid_q && (cur_copy_q == head_ctx.table_copy)
       && (cur_bank_q == head_ctx.desc.bank_init) && ((state_q == CtrlStream)
       || (state_q == CtrlSegWait && reuse) || (state_q == CtrlIdle && chain_q));
   assign head_need = sec_valid_i && !sec_i.empty && !head_reuses;
   assign want_seq = cur_need ? sec_seq_q : sec_i.seq;
   assign want_copy = cur_need ? copy_q : head_ctx.table_copy;
-  assign want_bank = cur_need ? seg_bank : head_ctx.desc.bank_init;
+  assign want_bank = early_need ? seg_bank_i.bank : cur_need ? seg_bank : head_ctx.desc.bank_init;
 
   assign spare_holds = (spare_valid_q || spare_pend_q) && (spare_seq_q == want_seq)
       && (spare_copy_q == want_copy) && (spare_bank_q == want_bank);
@@ -412,5 +424,7 @@ module srdc_eq_ctrl
   `SRDC_ASSERT(EndPopWithRecord, end_pop_o |-> end_valid_i, clk_i, rst_ni)
   `SRDC_ASSERT(SegmentIndexInRange, (state_q != CtrlIdle) |-> (32'(seg_q) < 64), clk_i, rst_ni)
   `SRDC_ASSERT(StateKnown, !$isunknown(state_q), clk_i, rst_ni)
+  `SRDC_ASSERT(BankEntryInOrder, seg_bank_pop_o |-> (seg_bank_i.seg == seg_q[SegIdxW-1:0]), clk_i,
+               rst_ni)
 
 endmodule

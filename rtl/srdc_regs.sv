@@ -106,7 +106,7 @@ module srdc_regs
   assign setup = psel_i && !penable_i && (apb_state_q == ApbIdle);
   assign reg_addr = {paddr_i[ApbAddrW-1:2], 2'b00};
   assign is_bank = (paddr_i[15:11] == BankTableBase[15:11]);
-  assign is_thr = (paddr_i[15:8] == ThrTableBase[15:8]) && (paddr_i[7:2] <= ThrAddrW'(ThrHystWord));
+  assign is_thr = (paddr_i[15:8] == ThrTableBase[15:8]) && (paddr_i[7:2] <= ThrAddrW'(ThrLastWord));
   assign is_table = is_bank || is_thr;
   assign strobe_ok = !pwrite_i || (pstrb_i == 4'hF);
 

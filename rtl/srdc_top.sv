@@ -59,11 +59,11 @@ module srdc_top
   logic [BankAddrW-1:0] bank_addr;
   logic bank_gnt;
   logic [ApbDataW-1:0] bank_rdata;
-  // The offset estimator, which reads the threshold table, is not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic thr_req;
+  logic thr_copy;
+  logic [ThrAddrW-1:0] thr_addr;
   logic thr_gnt;
   logic [ApbDataW-1:0] thr_rdata;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic stat_push;
   stat_rec_t stat_rec;
   logic track_lost;
@@ -98,6 +98,14 @@ module srdc_top
   logic sync;
   logic sync_found;
   logic [SlotW-1:0] sync_slot;
+  logic bin;
+  logic [SlotW-1:0] bin_slot;
+  logic [BinW-1:0] bin_value;
+
+  // Banks of the segments after the first
+  logic seg_bank_valid;
+  srdc_est_pkg::seg_bank_t seg_bank;
+  logic seg_bank_pop;
 
   // Datapath
   logic fe_valid;
@@ -146,9 +154,9 @@ module srdc_top
       .bank_addr_i    (bank_addr),
       .bank_gnt_o     (bank_gnt),
       .bank_rdata_o   (bank_rdata),
-      .thr_req_i      (1'b0),
-      .thr_copy_i     (1'b0),
-      .thr_addr_i     ('0),
+      .thr_req_i      (thr_req),
+      .thr_copy_i     (thr_copy),
+      .thr_addr_i     (thr_addr),
       .thr_gnt_o      (thr_gnt),
       .thr_rdata_o    (thr_rdata)
   );
@@ -196,9 +204,9 @@ module srdc_top
       .sync_i            (sync),
       .sync_found_i      (sync_found),
       .sync_slot_i       (sync_slot),
-      .bin_i             (1'b0),
-      .bin_slot_i        ('0),
-      .bin_value_i       ('0),
+      .bin_i             (bin),
+      .bin_slot_i        (bin_slot),
+      .bin_value_i       (bin_value),
       .stat_push_o       (stat_push),
       .stat_rec_o        (stat_rec),
       .track_lost_o      (track_lost)
@@ -236,21 +244,44 @@ module srdc_top
       .sync_slot_o    (sync_slot)
   );
 
-  srdc_eq2d u_eq2d (
+  srdc_offset_est u_offset_est (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (flush),
       .fe_valid_i  (fe_valid),
       .fe_beat_i   (fe_beat),
       .ctx_i       (ctx),
-      .bank_req_o  (bank_req),
-      .bank_copy_o (bank_copy),
-      .bank_addr_o (bank_addr),
-      .bank_gnt_i  (bank_gnt),
-      .bank_rdata_i(bank_rdata),
-      .eq_valid_o  (eq_valid),
-      .eq_beat_o   (eq_beat),
-      .eq_hdr_o    (eq_hdr)
+      .thr_req_o   (thr_req),
+      .thr_copy_o  (thr_copy),
+      .thr_addr_o  (thr_addr),
+      .thr_gnt_i   (thr_gnt),
+      .thr_rdata_i (thr_rdata),
+      .bin_o       (bin),
+      .bin_slot_o  (bin_slot),
+      .bin_value_o (bin_value),
+      .bank_valid_o(seg_bank_valid),
+      .bank_o      (seg_bank),
+      .bank_pop_i  (seg_bank_pop)
+  );
+
+  srdc_eq2d u_eq2d (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (flush),
+      .fe_valid_i      (fe_valid),
+      .fe_beat_i       (fe_beat),
+      .ctx_i           (ctx),
+      .bank_req_o      (bank_req),
+      .bank_copy_o     (bank_copy),
+      .bank_addr_o     (bank_addr),
+      .bank_gnt_i      (bank_gnt),
+      .bank_rdata_i    (bank_rdata),
+      .seg_bank_valid_i(seg_bank_valid),
+      .seg_bank_i      (seg_bank),
+      .seg_bank_pop_o  (seg_bank_pop),
+      .eq_valid_o      (eq_valid),
+      .eq_beat_o       (eq_beat),
+      .eq_hdr_o        (eq_hdr)
   );
 
   srdc_detector u_detector (

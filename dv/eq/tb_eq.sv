@@ -23,20 +23,23 @@ module tb_eq;
   always #1 clk = !clk;
 
   srdc_eq2d dut (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .flush_i     (flush),
-      .fe_valid_i  (fe_valid),
-      .fe_beat_i   (fe_beat),
-      .ctx_i       (ctx),
-      .bank_req_o  (bank_req),
-      .bank_copy_o (bank_copy),
-      .bank_addr_o (bank_addr),
-      .bank_gnt_i  (bank_gnt),
-      .bank_rdata_i(bank_rdata),
-      .eq_valid_o  (eq_valid),
-      .eq_beat_o   (eq_beat),
-      .eq_hdr_o    (eq_hdr)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .flush_i         (flush),
+      .fe_valid_i      (fe_valid),
+      .fe_beat_i       (fe_beat),
+      .ctx_i           (ctx),
+      .bank_req_o      (bank_req),
+      .bank_copy_o     (bank_copy),
+      .bank_addr_o     (bank_addr),
+      .bank_gnt_i      (bank_gnt),
+      .bank_rdata_i    (bank_rdata),
+      .seg_bank_valid_i(1'b0),
+      .seg_bank_i      ('0),
+      .seg_bank_pop_o  (),
+      .eq_valid_o      (eq_valid),
+      .eq_beat_o       (eq_beat),
+      .eq_hdr_o        (eq_hdr)
   );
 
   // Bank table port, granted at random

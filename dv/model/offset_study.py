@@ -2,6 +2,7 @@
 """Offset-tracking settle rate of the head-offset estimator candidates on the plant."""
 
 import argparse
+import json
 import pathlib
 import sys
 
@@ -10,6 +11,7 @@ import numpy as np
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
 import srdc_float as plant  # noqa: E402
+import srdc_model as model  # noqa: E402
 
 SEED = 20261220
 SNR_DB = 18.0
@@ -50,6 +52,27 @@ def plant_lanes(mode, offset_nm, columns, rng):
     x = plant.lanes(islands, mode, offset_nm, SNR_DB, rng)[:, EDGE:-EDGE].astype(np.int64)
     levels = (2 * islands["bits"] - 1)[:, EDGE:-EDGE]
     return x, levels
+
+
+# Front-end settings of the top-level testbench: gain held at 1, 256-column preamble, 2.0 G
+# columns/s from 2.4 G samples/s, and the sync window around the mark
+FE_CFG = dict(model.FE_RESET, **model.DET_RESET)
+FE_CFG.update(bl_shift=6, gain_shift=0, gain_init=64, nco_step=0x4CCCCD, acq_len=96, preamble_len=256)
+FE_CFG.update(sync_pattern=0xA3C5, sync_win_start=195, sync_win_len=154)
+ADC_PER_COLUMN = 1.2
+
+
+def fe_lanes(mode, offset_nm, columns, rng):
+    """Lanes of a dual-reader sector through the fixed-point front end of the model."""
+    data = rng.integers(0, 2, (2, columns))
+    written = plant.sector_bits(data, FE_CFG["preamble_len"], FE_CFG["sync_pattern"], 80, rng)
+    islands = plant.media(written.shape[1], mode, rng, written)
+    afe = plant.afe_sector(islands, mode, ADC_PER_COLUMN, 0.0, offset_nm, SNR_DB, rng, start_nm=1.0)
+    fe = model.frontend_sector(afe, FE_CFG, mode, columns)
+    hist = model.EQ_HIST
+    start = FE_CFG["preamble_len"] + 16
+    levels = 2 * islands["bits"][:, start : start + columns] - 1
+    return np.stack([fe["x0"][hist : hist + columns], fe["x1"][hist : hist + columns]]).astype(np.int64), levels
 
 
 def shift(v, k):
@@ -233,9 +256,10 @@ class Tracker:
 
 
 class Estimator:
-    def __init__(self, mode, products, rng):
+    def __init__(self, mode, products, rng, lanes=plant_lanes):
         self.mode = mode
         self.products = products
+        self.lanes = lanes
         self.taps = design_decision_taps(mode, rng)
         self.weights = design_dual_weights(rng) if mode == plant.MODE_DUAL else design_srtr_weight(rng)
         self.table = self.calibrate(rng)
@@ -250,7 +274,7 @@ class Estimator:
         self.swap = False
         totals = []
         for offset in CAL_OFFSETS:
-            x, _ = plant_lanes(self.mode, offset, CAL_COLUMNS, rng)
+            x, _ = self.lanes(self.mode, offset, CAL_COLUMNS, rng)
             totals.append(self.window_sums(x).sum(axis=1))
         totals = np.array(totals, dtype=float)
 
@@ -269,7 +293,7 @@ class Estimator:
         for offset in offsets:
             if sectors:
                 tracker = Tracker(self.table, bin_init=tracker.bin)
-            x, _ = plant_lanes(self.mode, offset, STEP_COLUMNS, rng)
+            x, _ = self.lanes(self.mode, offset, STEP_COLUMNS, rng)
             for rising, falling in self.window_sums(x).T:
                 in_force.append(tracker.window(int(rising), int(falling)))
         return np.array(in_force).reshape(len(offsets), -1)
@@ -300,12 +324,15 @@ RECOMMENDED = {"dual": "cross-track, outer cancelled", "srtr": None}
 MODES = {"dual": plant.MODE_DUAL, "srtr": plant.MODE_SRTR}
 
 
-def study(key, seed, sectors):
+def study(key, seed, sectors, front_end=False):
     offsets = np.random.default_rng(seed).uniform(0.0, OFFSET_MAX, STEPS)
     results = {}
     estimators = {}
     for name, products in CANDIDATES[key].items():
-        estimator = Estimator(MODES[key], products, np.random.default_rng([seed, 1]))
+        if front_end and name != RECOMMENDED[key]:
+            continue
+        lanes = fe_lanes if front_end else plant_lanes
+        estimator = Estimator(MODES[key], products, np.random.default_rng([seed, 1]), lanes)
         in_force = estimator.track(offsets, np.random.default_rng([seed, 2]), sectors)
         results[name] = settle_rates(in_force, offsets)
         estimators[name] = estimator
@@ -321,19 +348,56 @@ def print_words(estimator):
     print(f"  HYST: {hyst}")
 
 
+def table_words(estimator):
+    """The 39 threshold-table words of a dual-reader estimator, by word index."""
+    lower, upper, hyst = estimator.table
+    words = []
+    for b in range(NUM_BINS):
+        words += [int(lower[b]), int(upper[b])]
+    words.append(hyst)
+    for track in range(2):
+        for lane in range(2):
+            taps = estimator.taps[track][lane]
+            words.append(sum((int(taps[k]) & 0x1F) << (8 * k) for k in range(3)))
+    w = estimator.weights
+    words.append((w["own_c"] & 0xFF) | (w["own_s"] & 0xFF) << 8)
+    words.append((w["near_c"] & 0xFF) | (w["near_s"] & 0xFF) << 8 | (w["far_c"] & 0xFF) << 16 | (w["far_s"] & 0xFF) << 24)
+    return words
+
+
+def write_words(path, seed):
+    """Decision filters and weights from ideal sampling, thresholds from the front end's lanes."""
+    estimator = Estimator(plant.MODE_DUAL, outer_cancelled, np.random.default_rng([seed, 1]), fe_lanes)
+    table = {
+        "generated": "Generated by dv/model/offset_study.py --write, do not edit by hand",
+        "seed": seed,
+        "snr_db": SNR_DB,
+        "words": [f"{word:08x}" for word in table_words(estimator)],
+    }
+    pathlib.Path(path).write_text(json.dumps(table, indent=1) + "\n")
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="offset-tracking settle rate per mode")
     parser.add_argument("--mode", choices=sorted(MODES), nargs="+", default=["dual", "srtr"])
     parser.add_argument("--seed", type=int, default=SEED)
     parser.add_argument("--sectors", action="store_true", help="restart the estimator at every step")
     parser.add_argument("--words", action="store_true", help="print the designed estimator words")
+    parser.add_argument("--write", metavar="PATH", help="write the dual-reader table words as JSON and stop")
+    parser.add_argument("--front-end", action="store_true",
+                        help="calibrate and track on lanes from the fixed-point front end (dual only)")
     args = parser.parse_args(argv)
+    if args.write:
+        write_words(args.write, args.seed)
+        return 0
 
     met = True
     print(f"{STEPS} steps in 0 to {OFFSET_MAX} nm held {STEP_COLUMNS} columns, SNR {SNR_DB:g} dB, {NUM_BINS} bins")
     print("mode  estimator                      within one bin from 2048  at 2048")
     for key in args.mode:
-        results, estimators = study(key, args.seed, args.sectors)
+        if args.front_end and key != "dual":
+            continue
+        results, estimators = study(key, args.seed, args.sectors, args.front_end)
         for name, (held, at_limit) in results.items():
             mark = "  recommended" if name == RECOMMENDED[key] else ""
             print(f"{key:5s} {name:30s} {held:24.3f}  {at_limit:7.3f}{mark}")

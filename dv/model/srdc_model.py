@@ -2,6 +2,7 @@
 """Bit-exact transaction-level reference model of Suevite-RDC."""
 
 import argparse
+import json
 import sys
 
 import numpy as np
@@ -407,6 +408,139 @@ ST_NO_SLOT = 1 << 6
 ST_ABANDONED = 1 << 7
 
 
+
+# Head-offset estimator
+
+EST_WINDOW = 256
+EST_BOXCAR = 8
+EST_MAX_EXCLUDED = 128
+EST_BINS = 16
+EST_FRAC = 12
+THR_HYST = 32
+THR_DEC = 33
+THR_OWN = 37
+THR_CROSS = 38
+THR_WORDS = 39
+
+
+def est_shift(v, k):
+    """v[n + k], zero outside the sector."""
+    out = np.zeros_like(v)
+    if k > 0:
+        out[:-k] = v[k:]
+    elif k < 0:
+        out[-k:] = v[:k]
+    else:
+        out[:] = v
+    return out
+
+
+def est_words(words):
+    """Threshold-table copy as the estimator reads it."""
+    missing = [i for i in range(THR_WORDS) if i not in words]
+    if missing:
+        raise ValueError(f"threshold-table words {missing} of the table copy were never written")
+    lower = [words[2 * b] & 0xFFFF for b in range(EST_BINS)]
+    upper = [words[2 * b + 1] & 0xFFFF for b in range(EST_BINS)]
+    dec = np.zeros((2, 2, 3), dtype=np.int64)
+    for t in range(2):
+        for lane in range(2):
+            word = words[THR_DEC + 2 * t + lane]
+            for k in range(3):
+                dec[t][lane][k] = signed((word >> (8 * k)) & 0x1F, 5)
+    own, cross = words[THR_OWN], words[THR_CROSS]
+    return {
+        "lower": lower,
+        "upper": upper,
+        "hyst": words[THR_HYST] & 0xFFFF,
+        "dec": dec,
+        "own_c": signed(own & 0xFF, 8),
+        "own_s": signed((own >> 8) & 0xFF, 8),
+        "near_c": signed(cross & 0xFF, 8),
+        "near_s": signed((cross >> 8) & 0xFF, 8),
+        "far_c": signed((cross >> 16) & 0xFF, 8),
+        "far_s": signed((cross >> 24) & 0xFF, 8),
+    }
+
+
+def est_products(x, w):
+    """p_0[n] and p_1[n] of the columns 0 to L - 1."""
+    d = []
+    for t in range(2):
+        z = sum(int(w["dec"][t][lane][k + 1]) * est_shift(x[lane], k) for lane in range(2) for k in (-1, 0, 1))
+        d.append(np.where(z >= 0, 1, -1))
+    products = []
+    for lane, xc, xs, oc in ((0, w["near_c"], w["near_s"], w["far_c"]), (1, w["far_c"], w["far_s"], w["near_c"])):
+        own, cross = d[lane], d[1 - lane]
+        e = x[lane] - w["own_c"] * own - w["own_s"] * (est_shift(own, -1) + est_shift(own, 1))
+        f = e - xs * (est_shift(cross, -1) + est_shift(cross, 1))
+        outer = np.where(f - xc * cross >= 0, 1, -1)
+        products.append((f - oc * outer) * cross)
+    return products
+
+
+def est_move(bn, bf, c, w):
+    """Bin in force after a deciding window, and the bin the count alone gives."""
+    scaled = bn << EST_FRAC
+    low_ok = c == 0 or scaled >= max(w["lower"][c] - w["hyst"], 0) * bf
+    high_ok = c == EST_BINS - 1 or scaled < (w["upper"][c] + w["hyst"]) * bf
+    count = sum(int(scaled >= w["lower"][b] * bf) for b in range(1, EST_BINS))
+    return (c if low_ok and high_ok else count), count
+
+
+def offset_estimate(x0, x1, erase, length, mode, bank_auto, bank_init, words):
+    """Per-sector estimator outcome: the bin in force after every window (None
+    where a window makes no decision), the bank of every segment, and the
+    status-record fields."""
+    windows = length // EST_WINDOW
+    in_force = [None] * windows
+    counts = [None] * windows
+    bin_now = bank_init
+    if mode == MODE_DUAL and windows > 0:
+        try:
+            w = est_words(words)
+        except ValueError:
+            # Without bank_auto the packet does not depend on the words, only the report does
+            if bank_auto:
+                raise
+            return {"seg_banks": [bank_init] * num_segments(length), "unknown": True}
+        x = np.stack([x0[EQ_HIST:EQ_HIST + length], x1[EQ_HIST:EQ_HIST + length]]).astype(np.int64)
+        erased = np.asarray(erase[EQ_HIST:EQ_HIST + length], dtype=bool)
+        excluded = np.zeros(length, dtype=bool)
+        for k in range(-2, 3):
+            excluded |= est_shift(erased, k)
+        products = [np.where(excluded, 0, p) for p in est_products(x, w)]
+        box = []
+        for window in range(windows):
+            first = window * EST_WINDOW
+            hit = int(excluded[first : first + EST_WINDOW].sum()) > EST_MAX_EXCLUDED
+            sums = [0, 0] if hit else [int(p[first : first + EST_WINDOW].sum()) for p in products]
+            box = (box + [sums])[-EST_BOXCAR:]
+            bn = sum(b[0] for b in box)
+            bf = sum(b[1] for b in box)
+            if hit or bn <= 0 or bf <= 0:
+                continue
+            bin_now, counts[window] = est_move(bn, bf, bin_now, w)
+            in_force[window] = bin_now
+    seg_banks = [bank_init]
+    held = bank_init
+    for seg in range(1, num_segments(length)):
+        for window in range(4 * seg - 4, 4 * seg):
+            if in_force[window] is not None:
+                held = in_force[window]
+        seg_banks.append(held if bank_auto else bank_init)
+    decided = [b for b in in_force if b is not None]
+    hist = [min(decided.count(b), 255) for b in range(EST_BINS)]
+    return {
+        "in_force": in_force,
+        "counts": counts,
+        "seg_banks": seg_banks,
+        "bin_valid": int(bool(decided)),
+        "final_bin": decided[-1] if decided else 0,
+        "hist": hist,
+    }
+
+
 def norm_mode(mode):
     return MODE_DUAL if mode == 3 else mode
 
@@ -791,6 +925,7 @@ REG_FE = {
 }
 BANK_BASE = 0x1000
 BANK_END = 0x1800
+THR_BASE = 0x3000
 DET_RESET = {"llr_shift": 4}
 # The flush waits for the output port, which the model does not see, so it refuses a read that
 # starts this soon after a datapath reset
@@ -809,6 +944,7 @@ class Registers:
         self.next = 0
         self.cfg = dict(FE_RESET, **DET_RESET)
         self.copies = [dict(), dict()]
+        self.thr = [dict(), dict()]
         self.active = 0
         self.swap_pending = False
         self.flush_at = None
@@ -827,6 +963,8 @@ class Registers:
         elif BANK_BASE <= addr < BANK_END:
             entry, word = divmod((addr - BANK_BASE) >> 2, BANK_WORDS)
             self.copies[1 - self.active].setdefault(entry, [0] * BANK_WORDS)[word] = data
+        elif THR_BASE <= addr < THR_BASE + 4 * THR_WORDS:
+            self.thr[1 - self.active][(addr - THR_BASE) >> 2] = data
         elif addr == REG_CTRL:
             if data & 1:
                 # The log holds the access phase, and flush_req rises in the clock after it
@@ -916,8 +1054,6 @@ def sequence(afe, gate, descs, writes):
         sector["qv"] = valid - sector["start"]
         if desc["lms_en"]:
             raise NotImplementedError(f"sector {desc['tag']}: LMS adaptation is not modelled")
-        if desc["bank_auto"]:
-            raise NotImplementedError(f"sector {desc['tag']}: automatic bank selection is not modelled")
         sector["fe"] = run_frontend(afe, sector)
         sector["end"] = sector["start"] + sector["fe"]["qe"] + 20
         packets.append(sector)
@@ -990,14 +1126,25 @@ def sequence(afe, gate, descs, writes):
         if (rose and not after_last) or start_next:
             regs.take_swap()
             tables = {entry: list(words) for entry, words in regs.copies[regs.active].items()}
-            current = {"start": t + 1, "desc": None, "tables": tables, "retired": False}
+            thr = dict(regs.thr[regs.active])
+            current = {"start": t + 1, "desc": None, "tables": tables, "thr": thr, "retired": False}
             if not claims and queue:
                 pair(current, queue.pop(0), t + 1)
         gate_prev = level
     return packets
 
 
-def sector_packet(sector):
+def sector_estimate(sector):
+    """Estimator outcome of a sector with data columns, or None."""
+    if sector["retired"] or sector["fe"]["length"] == 0:
+        return None
+    desc = sector["desc"]
+    fe = sector["fe"]
+    return offset_estimate(fe["x0"], fe["x1"], fe["erase"], fe["length"], norm_mode(desc["mode"]),
+                           desc["bank_auto"], desc["bank_init"], sector["thr"])
+
+
+def sector_packet(sector, estimate=None):
     if sector["retired"]:
         return packetize(np.zeros((0, 2)), sector["desc"]["tag"], sector["status"], False)
     desc = sector["desc"]
@@ -1007,22 +1154,30 @@ def sector_packet(sector):
     length = fe["length"]
     if length == 0:
         return packetize(np.zeros((0, 2)), desc["tag"], fe["status"], conv)
-    entry = desc["bank_init"]
-    if entry not in sector["tables"]:
-        raise ValueError(f"sector {desc['tag']}: bank entry {entry} of its table copy was never written")
-    banks = {entry: decode_entry(sector["tables"][entry])}
+    seg_banks = estimate["seg_banks"] if estimate else [desc["bank_init"]] * num_segments(length)
+    banks = {}
+    for entry in set(seg_banks):
+        if entry not in sector["tables"]:
+            raise ValueError(f"sector {desc['tag']}: bank entry {entry} of its table copy was never written")
+        banks[entry] = decode_entry(sector["tables"][entry])
     cfg = sector["cfg"]
-    out = detect_sector(fe["x0"], fe["x1"], fe["erase"], length, mode, banks, [entry] * num_segments(length), cfg["sync_pattern"], cfg["llr_shift"])
+    out = detect_sector(fe["x0"], fe["x1"], fe["erase"], length, mode, banks, seg_banks, cfg["sync_pattern"], cfg["llr_shift"])
     return packetize(out, desc["tag"], fe["status"], conv)
 
 
 def run(directory):
     afe, gate, descs, writes = read_stimulus(directory)
     packets = sequence(afe, gate, descs, writes)
+    estimates = []
     with open(f"{directory}/expected.txt", "w") as handle:
         for sector in packets:
-            for beat in sector_packet(sector):
+            estimate = sector_estimate(sector)
+            for beat in sector_packet(sector, estimate):
                 handle.write(format_beat(beat) + "\n")
+            if estimate is not None:
+                estimates.append(dict(estimate, tag=sector["desc"]["tag"], bank_init=sector["desc"]["bank_init"]))
+    with open(f"{directory}/expected_bins.json", "w") as handle:
+        json.dump(estimates, handle)
 
 
 # Command line

@@ -911,3 +911,87 @@ def test_datapath_reset_while_a_sector_waits_for_its_descriptor():
     descs = [descriptor(400, 30, last=0), descriptor(401, 31, last=1)]
     packets = model.sequence(afe, gate, descs, [(200, 0x0008, 1)])
     assert [(p["desc"]["tag"], p["status"]) for p in packets] == [(30, model.ST_DESC_LATE), (31, model.ST_ABANDONED)]
+
+
+# Head-offset estimator
+
+import json  # noqa: E402
+
+import offset_study  # noqa: E402
+
+OFFSET_WORDS = pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases" / "offset_words.json"
+
+
+def offset_words():
+    words = json.loads(OFFSET_WORDS.read_text())["words"]
+    return {index: int(word, 16) for index, word in enumerate(words)}
+
+
+def test_offset_words_match_the_specification():
+    w = model.est_words(offset_words())
+    assert w["lower"][1:] == [5000, 5134, 5270, 5408, 5548, 5691, 5835, 5983, 6132, 6284, 6438, 6594, 6753, 6913, 7076]
+    assert w["upper"][:15] == w["lower"][1:]
+    assert w["hyst"] == 37
+    assert w["dec"].tolist() == [[[-3, 15, -3], [1, -5, 1]], [[1, -3, 1], [-3, 15, -3]]]
+    assert (w["own_c"], w["own_s"], w["near_c"], w["near_s"], w["far_c"], w["far_s"]) == (47, 11, 22, 5, 16, 4)
+
+
+def test_bin_decision_example():
+    w = model.est_words(offset_words())
+    assert model.est_move(195000, 150000, 4, w) == (3, 3)
+    assert model.est_move(197250, 150000, 4, w) == (4, 3)
+    assert model.est_move(10**6, 1, 15, w) == (15, 15)
+    assert model.est_move(1, 10**6, 0, w) == (0, 0)
+
+
+def offset_sector(offset_nm, length, seed):
+    rng = np.random.default_rng(seed)
+    x, _ = offset_study.fe_lanes(flt.MODE_DUAL, offset_nm, length, rng)
+    hist = np.zeros((2, model.EQ_HIST), dtype=np.int64)
+    lanes = np.concatenate([hist, x], axis=1)
+    return lanes[0], lanes[1], np.zeros(lanes.shape[1], dtype=bool)
+
+
+@pytest.mark.parametrize("offset_nm", [0.1, 1.3, 2.4])
+def test_estimator_matches_the_study(offset_nm):
+    length = 4096
+    x0, x1, erase, = offset_sector(offset_nm, length, int(offset_nm * 10))
+    words = offset_words()
+    est = model.offset_estimate(x0, x1, erase, length, model.MODE_DUAL, 1, 0, words)
+
+    w = model.est_words(words)
+    weights = {key: w[key] for key in ("own_c", "own_s", "near_c", "near_s", "far_c", "far_s")}
+    x = np.stack([x0[model.EQ_HIST :], x1[model.EQ_HIST :]])
+    products = offset_study.outer_cancelled(x, offset_study.decisions(x, w["dec"]), weights)
+    tracker = offset_study.Tracker((w["lower"], w["upper"], w["hyst"]), 0)
+    sums = products.reshape(2, -1, model.EST_WINDOW).sum(axis=2)
+    assert est["in_force"] == [tracker.window(int(n), int(f)) for n, f in sums.T]
+    assert est["seg_banks"] == [0] + [est["in_force"][4 * s + 3] for s in range(3)]
+    assert est["bin_valid"] == 1 and sum(est["hist"]) == 16
+
+
+def test_estimator_erasure_short_sector_and_modes():
+    length = 2048
+    x0, x1, erase = offset_sector(1.0, length, 3)
+    words = offset_words()
+    clean = model.offset_estimate(x0, x1, erase, length, model.MODE_DUAL, 1, 6, words)
+
+    # A clipped sample drops five columns from both sums, and the window still decides
+    erase[model.EQ_HIST + 700] = True
+    est = model.offset_estimate(x0, x1, erase, length, model.MODE_DUAL, 1, 6, words)
+    assert None not in est["in_force"]
+
+    # Five columns either side of 513 reach windows 1 and 2, and only 2 has more than 128 of them
+    erase[model.EQ_HIST + 513 : model.EQ_HIST + 640] = True
+    est = model.offset_estimate(x0, x1, erase, length, model.MODE_DUAL, 1, 6, words)
+    assert [w for w, b in enumerate(est["in_force"]) if b is None] == [2]
+    erase[:] = False
+    assert model.offset_estimate(x0, x1, erase, length, model.MODE_DUAL, 1, 6, words) == clean
+
+    short = model.offset_estimate(x0, x1, erase, 255, model.MODE_DUAL, 1, 6, words)
+    assert short["bin_valid"] == 0 and short["hist"] == [0] * 16 and short["seg_banks"] == [6]
+    for mode in (model.MODE_CONV, model.MODE_SRTR):
+        other = model.offset_estimate(x0, x1, erase, length, mode, 1, 6, {})
+        assert other["bin_valid"] == 0 and other["seg_banks"] == [6, 6]
+    manual = model.offset_estimate(x0, x1, erase, length, model.MODE_DUAL, 0, 6, words)
+    assert manual["seg_banks"] == [6, 6] and manual["bin_valid"] == 1

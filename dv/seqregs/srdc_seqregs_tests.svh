@@ -19,7 +19,7 @@ task automatic test_regs();
       16'h1800,
       16'h2000,
       16'h2FFC,
-      16'h3084,
+      16'h309C,
       16'h30FC,
       16'h3100,
       16'h4000,
@@ -141,7 +141,17 @@ task automatic test_tables();
       expect_eq("thr port data", thr_rdata, 32'hC000_0000 | (b << 4) | k);
     end
   rd_expect(AddrThr + 16'h80, 32'h0000_1234);
-  wr(AddrThr + 16'h84, 32'h0, 1);
+
+  // Estimator words, the last one at 0x3098
+  wr(AddrThr + 16'h98, 32'h0410_0516);
+  rd_expect(AddrThr + 16'h98, 32'h0410_0516);
+  thr_req  = 1;
+  thr_copy = 1;
+  thr_addr = 6'd38;
+  tick();
+  thr_req = 0;
+  expect_eq("thr port estimator word", thr_rdata, 32'h0410_0516);
+  wr(AddrThr + 16'h9C, 32'h0, 1);
 
   // The equalizer keeps the port: an APB access waits while it asks
   fork

@@ -84,6 +84,7 @@ package srdc_tb_pkg;
     bit send_desc = 1;
     int desc_delay = -1;  // clocks after the sector start, or -1 for as early as the queue allows
     int gate_fall_col = -1;  // data column at which the gate falls, or -1
+    real data_offset[$];  // head offset of each data column, where it differs from offset_nm
 
     // Filled by the plant
     int first_col;  // media column of the first preamble column
@@ -185,7 +186,8 @@ package srdc_tb_pkg;
           sec.bits.delete();
           for (int c = 0; c < sec.length; c++) begin
             bit [NumMediaTracks-1:0] bits = random_column();
-            add_column(bits, sec.mode, sec.rate, sec.offset_nm);
+            add_column(bits, sec.mode, sec.rate,
+                       c < sec.data_offset.size() ? sec.data_offset[c] : sec.offset_nm);
             sec.bits.push_back(bits[2:1]);
           end
         end

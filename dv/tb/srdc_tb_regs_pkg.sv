@@ -22,6 +22,7 @@ package srdc_tb_regs_pkg;
   localparam logic [15:0] RegDet = 16'h0140;
   localparam logic [15:0] BankBase = 16'h1000;
   localparam int BankEntryStride = 'h80;
+  localparam logic [15:0] ThrBase = 16'h3000;
 
   // Gain loop held at exactly 1, because the bank tables are designed at the raw ADC scale
   localparam logic [31:0] FeLoopValue = 32'h0000_4006;

@@ -29,7 +29,25 @@ task automatic setup_registers();
   apb.write_ok(RegFeSyncWin, sync_window(first));
   apb.write_ok(RegDet, 32'(LlrShift));
   load_shadow(bank_script);
+  load_thresholds();
   request_swap();
+endtask
+
+// Estimator words of the threshold table, one "word data_hex" line each
+task automatic load_thresholds();
+  string path;
+  int fd;
+  int word;
+  logic [31:0] data;
+  if (!$value$plusargs("thr=%s", path)) return;
+  fd = $fopen(path, "r");
+  if (fd == 0) begin
+    $error("cannot read threshold script '%s'", path);
+    errors++;
+    return;
+  end
+  while ($fscanf(fd, "%d %h", word, data) == 2) apb.write_ok(ThrBase + 16'(4 * word), data);
+  $fclose(fd);
 endtask
 
 // Bank script lines: entry word data_hex. Refused writes are retried until the deadline.
@@ -97,7 +115,8 @@ task automatic read_records();
       $error("FLUSHED record of tag %0d has counters set", tag);
       errors++;
     end
-    $fwrite(records_fd, "%0d %0d %0d\n", tag, status, words[1][15:0]);
+    $fwrite(records_fd, "%0d %0d %0d %08x %08x %08x %08x %08x\n", tag, status, words[1][15:0],
+            words[2], words[3], words[4], words[5], words[6]);
     packet_check.note_record(tag, status, int'(words[1][15:0]));
   end
 endtask

@@ -633,6 +633,109 @@ task automatic test_throughput();
   run_reads();
 endtask
 
+// Head-offset estimator. The runner checks bins, reports and segment banks against the model.
+
+// Head offset of the data columns, a value per run of columns
+function automatic void set_offsets(sector_plan sector, int first_cols[$], real offsets[$]);
+  sector.data_offset.delete();
+  for (int c = 0; c < sector.length; c++) begin
+    real offset = offsets[0];
+    foreach (first_cols[i]) if (c >= first_cols[i]) offset = offsets[i];
+    sector.data_offset.push_back(offset);
+  end
+endfunction
+
+// Offset raised 0.5 nm every segment, so that every segment boundary switches the bank
+task automatic test_offset_switch();
+  read_plan read;
+  int firsts[$];
+  real offsets[$];
+  checker_setup();
+  read = new_read(ModeDual, '{6144, 1500});
+  for (int s = 0; s < 6; s++) begin
+    firsts.push_back(1024 * s);
+    offsets.push_back(0.5 * s);
+  end
+  foreach (read.sectors[i]) read.sectors[i].bank_auto = 1;
+  read.sectors[0].bank_init = 15;
+  set_offsets(read.sectors[0], firsts, offsets);
+  run_reads();
+  read_records();
+endtask
+
+// A step that first moves the bin in the window ending on segment 0's last body column, an
+// erased window, and a slow ramp over several bin edges. The bit error check is off, because
+// the banks trail the offset on purpose here.
+task automatic test_offset_directed();
+  read_plan read;
+  real ramp[$];
+  int firsts[$];
+  read = new_read(ModeDual, '{2048, 3072, 8192});
+  foreach (read.sectors[i]) read.sectors[i].bank_auto = 1;
+  read.sectors[0].bank_init = 0;
+  set_offsets(read.sectors[0], '{0, 768}, '{0.0, 2.7});
+  read.sectors[1].offset_nm = 0.6;
+  read.sectors[1].bank_init = 5;
+  for (int w = 0; w < 32; w++) begin
+    firsts.push_back(256 * w);
+    ramp.push_back(0.9 + 0.05 * w);
+  end
+  read.sectors[2].bank_init = 7;
+  set_offsets(read.sectors[2], firsts, ramp);
+  plant.write_media(reads);
+  plant.sample_media(reads);
+  void'(place_asperity(read.sectors[1], 1300, 256, 2'b01));
+  run_reads();
+  read_records();
+endtask
+
+// Offset tracking at 18 dB: steps of 4,096 columns to offsets drawn between 0 and 2.5 nm, 15
+// steps to a sector. The runner judges the bins against the offsets in steps.txt.
+localparam int TrackStepCols = 4096;
+localparam int TrackStepsPerSector = 15;
+localparam real TrackOffsetMax = 2.5;
+
+task automatic test_offset_track();
+  read_plan read = new();
+  int steps = 200;
+  int fd;
+  random_source rand_steps = new(longint'(seed) * 31 + 5);
+  void'($value$plusargs("steps=%d", steps));
+  default_snr  = 18.0;
+  plant.snr_db = default_snr;
+  checker_setup();
+  for (int first = 0; first < steps; first += TrackStepsPerSector) begin
+    int count = (steps - first < TrackStepsPerSector) ? steps - first : TrackStepsPerSector;
+    sector_plan sector = new_sector(ModeDual, count * TrackStepCols);
+    int firsts[$];
+    real offsets[$];
+    sector.bank_auto = 1;
+    sector.bank_init = 0;
+    for (int k = 0; k < count; k++) begin
+      firsts.push_back(k * TrackStepCols);
+      offsets.push_back(TrackOffsetMax * rand_steps.uniform());
+    end
+    set_offsets(sector, firsts, offsets);
+    read.sectors.push_back(sector);
+  end
+  mark_last(read);
+  reads.push_back(read);
+  fd = $fopen({out_dir, "/steps.txt"}, "w");
+  foreach (read.sectors[s])
+    for (int k = 0; k < read.sectors[s].length / TrackStepCols; k++)
+      $fwrite(
+          fd,
+          "%0d %0d %0d %f\n",
+          read.sectors[s].tag,
+          k * TrackStepCols,
+          TrackStepCols,
+          read.sectors[s].data_offset[k*TrackStepCols]
+      );
+  $fclose(fd);
+  run_reads();
+  read_records();
+endtask
+
 task automatic run_test();
   void'($value$plusargs("bank=%d", default_bank));
   mode_bank = '{default_bank, default_bank, default_bank};
@@ -675,6 +778,9 @@ task automatic run_test();
     "dp_reset": test_dp_reset();
     "dp_reset_late": test_dp_reset_late();
     "throughput": test_throughput();
+    "offset_switch": test_offset_switch();
+    "offset_directed": test_offset_directed();
+    "offset_track": test_offset_track();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
 endtask

@@ -42,6 +42,9 @@ module srdc_tb_top;
   int errors;
   int afe_fd;
   int records_fd;
+  int eq_banks_fd;
+  int bins_fd;
+  int stream_bank;
   media_plant plant;
   read_plan reads[$];
   int preamble_len = DefaultPreambleLen;
@@ -149,6 +152,33 @@ module srdc_tb_top;
     end
   end
 
+  // Bank of every segment stream at the equalizer's output, which must hold for the whole stream
+  always @(posedge clk) begin
+    if (rst_n && dut.u_eq2d.eq_valid_o && !dut.u_eq2d.eq_hdr_o.empty) begin
+      if (dut.u_eq2d.eq_beat_o.sos) begin
+        stream_bank = int'(dut.u_eq2d.eq_hdr_o.bank);
+        if (eq_banks_fd != 0)
+          $fwrite(
+              eq_banks_fd,
+              "%0d %0d %0d\n",
+              dut.u_eq2d.eq_hdr_o.tag,
+              dut.u_eq2d.eq_hdr_o.seg_idx,
+              stream_bank
+          );
+      end else if (int'(dut.u_eq2d.eq_hdr_o.bank) != stream_bank) begin
+        $error("segment %0d of tag %0d changes bank from %0d to %0d", dut.u_eq2d.eq_hdr_o.seg_idx,
+               dut.u_eq2d.eq_hdr_o.tag, stream_bank, dut.u_eq2d.eq_hdr_o.bank);
+        errors++;
+      end
+    end
+  end
+
+  // Bin in force after every deciding window, by tag
+  always @(posedge clk) begin
+    if (rst_n && dut.bin && bins_fd != 0)
+      $fwrite(bins_fd, "%0d %0d %0d\n", play_clock, dut.ctx[dut.bin_slot].desc.tag, dut.bin_value);
+  end
+
   // Nothing is accepted or offered while in reset
   always @(posedge clk) begin
     if (!rst_n && (desc_ready || pready || irq || tvalid)) begin
@@ -165,11 +195,15 @@ module srdc_tb_top;
     if (apb.log_fd != 0) $fclose(apb.log_fd);
     if (sink.log_fd != 0) $fclose(sink.log_fd);
     if (records_fd != 0) $fclose(records_fd);
+    if (eq_banks_fd != 0) $fclose(eq_banks_fd);
+    if (bins_fd != 0) $fclose(bins_fd);
     afe_fd = $fopen({out_dir, "/afe.bin"}, "wb");
     ctrl.log_fd = $fopen({out_dir, "/desc.txt"}, "w");
     apb.log_fd = $fopen({out_dir, "/apb.txt"}, "w");
     sink.log_fd = $fopen({out_dir, "/out.txt"}, "w");
     records_fd = $fopen({out_dir, "/records.txt"}, "w");
+    eq_banks_fd = $fopen({out_dir, "/eq_banks.txt"}, "w");
+    bins_fd = $fopen({out_dir, "/bins.txt"}, "w");
     if (afe_fd == 0 || ctrl.log_fd == 0 || apb.log_fd == 0 || sink.log_fd == 0 || records_fd == 0)
       $fatal(1, "cannot open the dump files in %s", out_dir);
   endtask
@@ -180,8 +214,12 @@ module srdc_tb_top;
     $fclose(apb.log_fd);
     $fclose(sink.log_fd);
     $fclose(records_fd);
+    $fclose(eq_banks_fd);
+    $fclose(bins_fd);
     afe_fd = 0;
     records_fd = 0;
+    eq_banks_fd = 0;
+    bins_fd = 0;
     ctrl.log_fd = 0;
     apb.log_fd = 0;
     sink.log_fd = 0;
