@@ -2053,7 +2053,10 @@ segment uses ``bank_init``. For SRTR we have not found an estimator that
 meets the tracking target (see `Measured tracking`_). The slicer decisions
 of a reader centred between two staggered tracks are wrong for 10% to 20% of
 bits, and the even and odd sample energies differ by only 4% across the
-whole offset range.
+whole offset range. A 7-tap least-squares slicer still leaves 7% to 14% of
+decisions wrong. Even the written bits used as decisions, which no detector
+can beat, settle only 87% of the steps, so better decisions alone cannot
+make this estimator meet the target in SRTR mode.
 
 Table words
 ~~~~~~~~~~~
@@ -2221,6 +2224,14 @@ boxcar carried over), or, with ``--sectors``, restarts at each step with
      - Own track, cross track removed
      - 0.060
      - 0.405
+   * - SRTR
+     - Own track, 7-tap slicer
+     - 0.105
+     - 0.545
+   * - SRTR
+     - Own track, written bits as decisions
+     - 0.870
+     - 0.945
 
 The target is 0.95. With ideal sampling, dual-reader mode meets it on the
 script's seed, but the margin is small. Over five other seeds the settled

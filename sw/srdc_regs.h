@@ -40,6 +40,9 @@
 #define SRDC_THR_HI(bin)       (0x3004u + 8u * (uint32_t)(bin))
 #define SRDC_THR_HYST          0x3080u
 #define SRDC_THR_HYST_MASK     0x0000FFFFu
+#define SRDC_THR_DEC(t, l)     (0x3084u + 4u * (2u * (uint32_t)(t) + (uint32_t)(l)))
+#define SRDC_THR_OWN           0x3094u
+#define SRDC_THR_CROSS         0x3098u
 
 /* CTRL */
 #define SRDC_CTRL_DP_RESET (1u << 0)

@@ -107,14 +107,15 @@ def to_weight(value):
 # Offline design of the estimator words
 
 
-def design_decision_taps(mode, rng):
-    """Three taps per lane and track, scaled so the largest is 15."""
+def design_decision_taps(mode, rng, reach=1):
+    """2 * reach + 1 taps per lane and track, scaled so the largest is 15."""
     x, levels = plant_lanes(mode, DESIGN_OFFSET, TRAIN_COLUMNS, rng)
-    columns = [shift(x[lane], k) for lane in range(2) for k in (-1, 0, 1)]
-    taps = np.zeros((2, 2, 3), dtype=np.int64)
+    span = range(-reach, reach + 1)
+    columns = [shift(x[lane], k) for lane in range(2) for k in span]
+    taps = np.zeros((2, 2, len(span)), dtype=np.int64)
     for track, row in enumerate((ROW_TRACK0, ROW_TRACK1)):
         f = least_squares(columns, levels[row])
-        taps[track] = np.round(f / np.abs(f).max() * DEC_TAP_MAX).reshape(2, 3)
+        taps[track] = np.round(f / np.abs(f).max() * DEC_TAP_MAX).reshape(2, len(span))
     return taps
 
 
@@ -154,9 +155,10 @@ def design_srtr_weight(rng):
 
 
 def decisions(x, taps):
+    reach = (len(taps[0][0]) - 1) // 2
     out = []
     for track in range(2):
-        z = sum(taps[track][lane][k + 1] * shift(x[lane], k) for lane in range(2) for k in (-1, 0, 1))
+        z = sum(taps[track][lane][k + reach] * shift(x[lane], k) for lane in range(2) for k in range(-reach, reach + 1))
         out.append(slicer(z))
     return out
 
@@ -256,16 +258,19 @@ class Tracker:
 
 
 class Estimator:
-    def __init__(self, mode, products, rng, lanes=plant_lanes):
+    def __init__(self, mode, products, rng, lanes=plant_lanes, reach=1, oracle=False):
+        """With oracle set, the written bits stand in for the slicer decisions."""
         self.mode = mode
         self.products = products
         self.lanes = lanes
-        self.taps = design_decision_taps(mode, rng)
+        self.oracle = oracle
+        self.taps = design_decision_taps(mode, rng, reach)
         self.weights = design_dual_weights(rng) if mode == plant.MODE_DUAL else design_srtr_weight(rng)
         self.table = self.calibrate(rng)
 
-    def window_sums(self, x):
-        columns = self.products(x, decisions(x, self.taps), self.weights)
+    def window_sums(self, x, levels):
+        dec = [levels[ROW_TRACK0], levels[ROW_TRACK1]] if self.oracle else decisions(x, self.taps)
+        columns = self.products(x, dec, self.weights)
         count = x.shape[1] // WINDOW
         sums = columns[:, : count * WINDOW].reshape(2, count, WINDOW).sum(axis=2)
         return sums[::-1] if self.swap else sums
@@ -274,8 +279,8 @@ class Estimator:
         self.swap = False
         totals = []
         for offset in CAL_OFFSETS:
-            x, _ = self.lanes(self.mode, offset, CAL_COLUMNS, rng)
-            totals.append(self.window_sums(x).sum(axis=1))
+            x, levels = self.lanes(self.mode, offset, CAL_COLUMNS, rng)
+            totals.append(self.window_sums(x, levels).sum(axis=1))
         totals = np.array(totals, dtype=float)
 
         # The ratio must rise with offset, so swap the sums of one that falls
@@ -293,8 +298,8 @@ class Estimator:
         for offset in offsets:
             if sectors:
                 tracker = Tracker(self.table, bin_init=tracker.bin)
-            x, _ = self.lanes(self.mode, offset, STEP_COLUMNS, rng)
-            for rising, falling in self.window_sums(x).T:
+            x, levels = self.lanes(self.mode, offset, STEP_COLUMNS, rng)
+            for rising, falling in self.window_sums(x, levels).T:
                 in_force.append(tracker.window(int(rising), int(falling)))
         return np.array(in_force).reshape(len(offsets), -1)
 
@@ -318,6 +323,8 @@ CANDIDATES = {
     "srtr": {
         "energy ratio": energy,
         "own-track, cross removed": srtr_decision_aided,
+        "own-track, 7-tap slicer": (srtr_decision_aided, {"reach": 3}),
+        "own-track, written bits": (srtr_decision_aided, {"oracle": True}),
     },
 }
 RECOMMENDED = {"dual": "cross-track, outer cancelled", "srtr": None}
@@ -328,11 +335,12 @@ def study(key, seed, sectors, front_end=False):
     offsets = np.random.default_rng(seed).uniform(0.0, OFFSET_MAX, STEPS)
     results = {}
     estimators = {}
-    for name, products in CANDIDATES[key].items():
+    for name, candidate in CANDIDATES[key].items():
         if front_end and name != RECOMMENDED[key]:
             continue
+        products, options = candidate if isinstance(candidate, tuple) else (candidate, {})
         lanes = fe_lanes if front_end else plant_lanes
-        estimator = Estimator(MODES[key], products, np.random.default_rng([seed, 1]), lanes)
+        estimator = Estimator(MODES[key], products, np.random.default_rng([seed, 1]), lanes, **options)
         in_force = estimator.track(offsets, np.random.default_rng([seed, 2]), sectors)
         results[name] = settle_rates(in_force, offsets)
         estimators[name] = estimator
