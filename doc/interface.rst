@@ -2015,9 +2015,10 @@ clear the estimator still runs and reports, but every segment uses
 ``bank_init``.
 
 The decision of window ``w`` can be made once column ``256w + 257`` has
-arrived. The bin in force changes exactly 31 clocks after the beat that
-carries that column (for a window that ends with the sector, 32 clocks
-after the sector's last beat). Every window streams seventeen threshold
+arrived. By the count of the pipeline stages, the decision is reported and
+the bank entry leaves in the 31st clock after the beat that carries that
+column (the 32nd after the last beat for a window that ends with the
+sector). No test measures this latency. Every window streams seventeen threshold
 words through one pipelined multiplier, ``LOWER_c`` and ``UPPER_c`` for the
 keep test and then ``LOWER_1`` to ``LOWER_15`` for the count, so the time
 does not depend on the outcome. The threshold-table reads of a window wait
