@@ -46,7 +46,10 @@ columns, so the 128 overlap columns between two segments are read twice,
 once with each neighbour's bank. That costs 1,152 equalized columns per 1,024
 arriving, which is 3.75 of the equalizer's four columns per clock at the
 highest dual-reader rate. The elastic buffer in front of the equalizer holds
-the columns that are read twice. When a segment starts, the bank's targets and
+the columns that are read twice. If it ever fills, the beat that finds it
+full and the rest of its sector are dropped, the sector is closed on the beats
+it kept and marked ``OVERRUN``, and the next sector starts clean. When a
+segment starts, the bank's targets and
 predictor taps are sent to the engine with the segment header, so a later
 table swap never reaches a segment in flight.
 
@@ -88,6 +91,19 @@ buffer in order and pushes beats into the output FIFO. A full FIFO drops the
 rest of the sector but keeps a reserved entry for its closing beat, so every
 sector still ends with exactly one ``TLAST``.
 
+Nothing behind the sequencer can push back on a sector, so we bound the
+sectors instead. The sequencer takes a descriptor only when it can still track
+the sector it will become, which caps the sectors in flight at 32. Every
+per-sector store downstream is sized for that cap: the elastic buffer's sector
+records, the 48-entry dispatch-order FIFO and the 34 reserved entries of the
+output FIFO. A flood of empty sectors behind a stalled output therefore waits
+at the descriptor port and in the retire path, and the reassembly never waits
+for a closing-beat place.
+
+The output FIFO also keeps, per slot, the status bits raised for the sector so
+far (segment records and its own drops). A packet cut by a datapath reset
+takes them on its closing beat next to ``TRUNCATED``.
+
 Memories
 --------
 
@@ -112,7 +128,7 @@ Memories
      - ``srdc_ram_1r1w``
    * - Output FIFO
      - 1
-     - 264 beats
+     - 290 beats
      - ``srdc_ram_1r1w``
    * - Bank table, active and shadow
      - 1

@@ -198,8 +198,9 @@ Normal operation
 ~~~~~~~~~~~~~~~~
 
 Descriptors are taken on ``desc_valid_i`` and ``desc_ready_o`` into a queue
-of four. ``desc_ready_o`` is low while the queue holds four, so a descriptor
-waits at the port until a place frees.
+of four. ``desc_ready_o`` is low while the queue holds four, and also while
+the queue and the sectors in flight together reach 32 (see `Sectors in
+flight`_), so a descriptor waits at the port until a place frees.
 
 A read starts when the read gate rises. If ``read_gate_i`` is low in clock
 t-1 and high in clock t, a sector starts, and ``sec_start_o`` is high in
@@ -302,6 +303,60 @@ falls with the queue empty, and descriptors 30 (``last`` 0) and 31 (``last``
 1) arrive afterwards, 30 is retired with ``DESC_LATE`` and 31 with
 ``ABANDONED``.
 
+Sectors in flight
+~~~~~~~~~~~~~~~~~
+
+A sector is in flight from the clock it is paired with its descriptor, or
+from the clock its descriptor is retired, until its status record is written.
+The sequencer tracks at most 32 sectors in flight. Each queued descriptor will
+become one of them, by pairing or by retiring, so the descriptor port takes a
+descriptor only while the queue and the sectors in flight hold fewer than 32
+together. A retire therefore never waits for a place, because its descriptor
+already holds one.
+
+A sector start cannot wait, because acquisition is never held. Once the port
+has closed, the queue runs empty and a sector that starts finds no descriptor.
+It waits for one as a late sector does. If the gate falls first, the sector
+is ``DESC_LATE`` and its descriptor is retired when a place frees.
+
+Example: the output is held not ready while one read of 40 sectors passes.
+Sectors 0 to 7 take the eight slots and sectors 8 to 31 start without one
+(``NO_SLOT``). The port then stays closed, sector 32 finds no descriptor and
+becomes ``DESC_LATE`` when the gate falls, and sectors 33 to 39 are retired
+``ABANDONED`` after the output resumes. Every one of the 40 gets its packet
+and its record, in descriptor order.
+
+The bound sets the depth of each per-sector store behind the sequencer, so
+that none of them can overflow however long the output stalls:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 10 54
+
+   * - Store
+     - Places
+     - What fills it
+   * - Elastic buffer sector records
+     - 32
+     - One per sector in flight
+   * - Elastic buffer end records
+     - 8
+     - One per sector with columns, which always has a slot
+   * - Dispatch-order FIFO
+     - 48
+     - One record per empty sector in flight, and the segment records
+   * - Output FIFO reserve
+     - 34
+     - One closing beat per sector in flight, and two beats of slack
+
+Because the reserve always has room for a closing beat, the reassembly never
+waits for the output. A segment record waits only for its own engine, and
+data beats that find the output FIFO's 256-entry data area full are dropped
+(``OVERFLOW``).
+
+The sequencer counts the late sectors that still owe a descriptor in 8 bits,
+so software must not let more than 254 of them build up.
+
 Errors and their outcomes
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -326,12 +381,40 @@ Errors and their outcomes
        to ``NO_SLOT``, is paired with its descriptor as usual, and gives an
        empty packet with ``NO_SLOT``. Acquisition is never held.
    * - Datapath reset
-     - The open packet is closed ``TRUNCATED``, every other sector in flight
-       is reported ``FLUSHED``, and the rest of the read is ``ABANDONED``.
-   * - More than 32 sectors in flight
-     - A sector that cannot be tracked gets no ``FLUSHED`` record if a
-       datapath reset later removes it. ``STATUS.STAT_LOST`` is set and
-       ``CNT_STAT_LOST`` counts it.
+     - The open packet is closed ``TRUNCATED``, keeping the bits already
+       raised for it, every other sector in flight is reported ``FLUSHED``,
+       and the rest of the read is ``ABANDONED``.
+   * - 32 sectors in flight
+     - ``desc_ready_o`` stays low and retiring waits until a record is
+       written. A sector that starts meanwhile waits for its descriptor and
+       is ``DESC_LATE`` if the gate falls first.
+   * - Elastic buffer full
+     - The sector keeps the columns written so far and gets ``OVERRUN``.
+       ``CNT_EB_LOST`` counts it. See below.
+
+The elastic buffer holds 128 beats (512 columns) of lane samples for the
+equalizer. A beat written while the buffer holds 128 beats that the equalizer
+still needs would overwrite one of them, so it is dropped instead, and so is
+every later beat of the same sector. The sector's end is then its last kept
+beat. It is equalized and detected as a sector of that many full beats, with
+zero samples after them, and its packet carries ``OVERRUN``. The columns near
+the cut therefore differ from those of the uncut sector. The next sector
+starts writing at the next free place, so it is complete if the buffer has
+room for its first beat. ``OVERRUN`` keeps one meaning, columns of the sector
+were lost before detection, and ``CNT_EB_LOST`` tells a loss in the elastic
+buffer apart from an engine input buffer overrun (``CNT_OVERRUN``).
+
+The equalizer reads up to four columns per clock and the front end writes
+at most 3.34 (2.0 G columns/s at 600 MHz). The equalizer starts to load a
+sector's bank when the sector's first beat arrives, so a sector whose bank
+differs from the one before waits about 31 clocks, in which about 26 of its
+beats arrive. With a preamble of at least 128 columns and the 16-column mark,
+back-to-back sectors start at least 43 clocks apart, and the equalizer has
+caught up before the next sector arrives. The buffer therefore cannot fill
+with legal traffic at that preamble. A shorter preamble is not excluded, and
+the rule above then applies. The ``eq_overflow`` test runs the worst case at
+the 128-column preamble, 40 back-to-back 24-column sectors with a new bank
+each, and then forces a loss by stalling the equalizer from the testbench.
 
 ``sec_abort_o`` is high in clock t+1 when the gate is high in clock t-1, low
 in clock t, a sector is in progress and ``sec_end_i`` is low in clock t. A
@@ -354,9 +437,13 @@ registers, tables, counters and status FIFO alone. The sequence is:
    does not pair with a later read.
 2. The output stage lets the beat it presents finish its handshake. If a
    packet is still open at the port, the output stage closes it with one more
-   beat that has ``TKEEP`` all zero, ``TLAST`` set and ``TRUNCATED`` as its
-   status. That packet gives its own ``sector_done_i`` and record once the
-   closing beat has left.
+   beat that has ``TKEEP`` all zero and ``TLAST`` set. Its status is
+   ``TRUNCATED`` together with every bit raised for that sector before the
+   clock in which the closing beat is made: ``OVERFLOW`` when the output FIFO
+   had already dropped some of its columns, and the bits of its segments that
+   reached the dispatch (``OVERRUN``, and ``TRUNCATED`` or ``SYNC_MISS`` from
+   the front end). That packet gives its own ``sector_done_i`` and record,
+   with the same status, once the closing beat has left.
 3. With no beat presented and no packet open, the output stage raises
    ``flush_ack_i`` for exactly one clock, at least one clock after the
    ``sector_done_i`` of a closed packet. ``flush_req_o`` is still high in that
@@ -558,7 +645,8 @@ Sector status bits:
      - The output FIFO was full and the rest of the sector was dropped.
    * - 4
      - ``OVERRUN``
-     - An engine input buffer would have been overwritten.
+     - Columns of the sector were lost before detection, in the elastic
+       buffer or in an engine input buffer.
    * - 5
      - ``FLUSHED``
      - A datapath reset removed the sector before its packet started.
@@ -574,7 +662,7 @@ Registers
 
 Software sees Suevite-RDC through one APB4 slave on ``clk_i``. Behind it sit
 the control and status registers, the scalar configuration that is latched
-into every sector's context, three global counters, the status FIFO with one
+into every sector's context, four global counters, the status FIFO with one
 record per finished sector, and the shadow copies of the bank table and the
 offset threshold table. The C header ``sw/srdc_regs.h`` carries the same map.
 
@@ -655,6 +743,10 @@ Offsets are byte addresses on ``paddr_i``. Bits 1:0 are ignored.
      - ``CNT_STAT_LOST``
      - RO, write clears
      - Status records lost
+   * - 0x004C
+     - ``CNT_EB_LOST``
+     - RO, write clears
+     - Sectors cut by a full elastic buffer
    * - 0x0080 to 0x0098
      - ``STAT0`` to ``STAT6``
      - RO
@@ -758,7 +850,7 @@ driven from a flop that changes at the same clock edge as those registers.
 Global counters
 ~~~~~~~~~~~~~~~
 
-The three counters are 32 bits wide, start at 0 and saturate at
+The four counters are 32 bits wide, start at 0 and saturate at
 0xFFFFFFFF. Writing any value clears one. A read returns the value before any
 increment of the same clock. An increment in the clock of the clearing write
 is kept, so the counter then reads as that increment.
@@ -774,9 +866,10 @@ is kept, so the counter then reads as that increment.
    * - ``CNT_OVERRUN``
      - Segments that met an engine input buffer overrun.
    * - ``CNT_STAT_LOST``
-     - Records dropped because the status FIFO was full, plus sectors that
-       could not be tracked for a later ``FLUSHED`` record (more than 32
-       sectors in flight).
+     - Records dropped because the status FIFO was full.
+   * - ``CNT_EB_LOST``
+     - Sectors that lost columns because the elastic buffer was full
+       (``OVERRUN`` sectors, see `Errors and their outcomes`_).
 
 Status FIFO
 ~~~~~~~~~~~

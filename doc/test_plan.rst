@@ -41,8 +41,9 @@ Unit testbenches
      - ``make test-detector``
      - Input buffers at legal rates and in overrun, reassembly with random
        and long backpressure, overflow cut to a prefix with one closing beat,
-       exhausted reserve, empty sectors, datapath reset in every output state,
-       hardware reset, the whole detector on mixed, conventional, edge-length
+       exhausted reserve, empty sectors, datapath reset in every output state
+       and on an overflowed packet (which must keep ``OVERFLOW``), hardware
+       reset, the whole detector on mixed, conventional, edge-length
        and 1,100-column sectors.
    * - Sequencer and registers
      - ``make test-seqregs``
@@ -50,8 +51,10 @@ Unit testbenches
        accesses, table ports, swaps and busy copies, full queue, late
        descriptors, a gate held past a ``last`` sector, abandoned reads,
        gate edges on deciding clocks, no free slot, the shortest sector,
-       full status FIFO, datapath resets with and without an open packet and
-       with every slot live, hardware reset, counters, interrupts, and a
+       full status FIFO, 40 sectors behind a held output (the descriptor port
+       closes at 32 in flight, with and without a datapath reset), datapath
+       resets with and without an open packet and with every slot live,
+       hardware reset, counters, interrupts, and a
        random run that checks one record per descriptor in order.
    * - Timing recovery
      - ``make test-timing``
@@ -103,6 +106,25 @@ AXI4-Stream rules and the latency from a column's last sample to its beat.
    * - ``hw_reset``, ``dp_reset``, ``dp_reset_late``
      - Each reset alone in mid-traffic, with a descriptor and an APB access
        in the first clock after it ends. Status records are read over APB.
+   * - ``dp_reset_overflow``
+     - A datapath reset while the packet at the port has already overflowed.
+       Its closing beat and record must carry ``OVERFLOW`` and ``TRUNCATED``,
+       and the next read must be bit-exact.
+   * - ``empty_flood``
+     - Output held not ready while 47 slotless empty sectors (``NO_SLOT``,
+       a cut read's 39 retired descriptors and a ``DESC_LATE`` read) queue
+       behind eight sectors that hold every slot and overfill the output
+       FIFO, so the closing beats use its reserve. The descriptor port must
+       close at 32 sectors in flight, the reassembly must never wait for a
+       closing-beat place, and after the release every packet must leave
+       once, in descriptor order, with its status and its record.
+   * - ``eq_overflow``
+     - 40 back-to-back 24-column sectors at the minimum preamble, each with
+       its own bank, so that each one waits for a bank load. No sector may be
+       cut, and the worst elastic buffer fill is reported. Then the testbench
+       stalls the equalizer for 400 clocks inside a 3,000-column sector,
+       which must come out cut with ``OVERRUN`` and counted in
+       ``CNT_EB_LOST``, and the next sector must be bit-exact.
    * - ``asperity``
      - A 256-sample full-scale asperity on reader 0 of a dual-reader sector,
        which must erase at least 200 columns, and one on the unused reader of

@@ -35,8 +35,10 @@ KNOWN_ISSUES = {
 # Status bits that a cut packet may add to what the model expects: TRUNCATED, OVERFLOW, FLUSHED,
 # NO_SLOT and ABANDONED, which depend on backpressure and pipeline timing the model does not see
 ST_TRUNCATED = 1 << 2
+ST_OVERFLOW = 1 << 3
+ST_OVERRUN = 1 << 4
 ST_FLUSHED = 1 << 5
-CUT_STATUS = ST_TRUNCATED | (1 << 3) | ST_FLUSHED | (1 << 6) | (1 << 7)
+CUT_STATUS = ST_TRUNCATED | ST_OVERFLOW | ST_FLUSHED | (1 << 6) | (1 << 7)
 REG_CTRL = 0x0008
 
 SIM_TIMEOUT = 600
@@ -166,13 +168,25 @@ def reset_outcome(folder):
 
 def closed_by_reset(got, want):
     """The packet open at a datapath reset: a prefix of the model's data beats, then one empty
-    TLAST beat with TRUNCATED added."""
+    TLAST beat with TRUNCATED added. OVERFLOW and OVERRUN raised before the reset stay, and the
+    model cannot see either."""
     beats = got["beats"]
     if len(beats) < 2 or beats[:-1] != want["beats"][: len(beats) - 1]:
         return False
     data, keep, last, user = beats[-1].split()
+    status = int(user, 16) >> 16
     return (int(data, 16) == 0 and int(keep, 16) == 0 and last == "1"
-            and int(user, 16) >> 16 == want["status"] | ST_TRUNCATED)
+            and status & ~(ST_OVERFLOW | ST_OVERRUN) == want["status"] | ST_TRUNCATED)
+
+
+def lost_before_detection(got, want):
+    """A sector that lost columns in the elastic buffer or an engine input buffer: its columns near
+    the loss differ from the model's, so only the tag, the status and the column count are
+    checked."""
+    if not got["status"] & ST_OVERRUN or want["status"] & ST_OVERRUN:
+        return False
+    extra = got["status"] & ~(want["status"] | ST_OVERRUN)
+    return (extra & ~CUT_STATUS) == 0 and len(got["bytes"]) <= len(want["bytes"])
 
 
 def compare(out, expected, lenient, flushed=frozenset(), resets=0):
@@ -190,6 +204,8 @@ def compare(out, expected, lenient, flushed=frozenset(), resets=0):
             continue
         if closed < resets and closed_by_reset(g, w):
             closed += 1
+            continue
+        if lost_before_detection(g, w):
             continue
         extra = g["status"] ^ w["status"]
         prefix = w["bytes"][:len(g["bytes"])] == g["bytes"]

@@ -7,7 +7,7 @@
 module srdc_detector
   import srdc_pkg::*;
 #(
-    parameter int unsigned RecDepth = 16,
+    parameter int unsigned RecDepth = MaxInFlight + 16,
     parameter int unsigned HdrDepth = 4,
     localparam int unsigned LoadW = 16,
     localparam int unsigned SegColsW = $clog2(SegMaxCols + 1)
@@ -356,6 +356,9 @@ module srdc_detector
       .push_has_slot_i   (push_has_slot),
       .push_slot_i       (push_slot),
       .close_ready_o     (close_ready),
+      .raise_i           (seg_close && seg_has_slot_q),
+      .raise_slot_i      (seg_slot_q),
+      .raise_status_i    (seg_rec.status),
       .m_axis_tvalid_o   (m_axis_tvalid_o),
       .m_axis_tready_i   (m_axis_tready_i),
       .m_axis_tdata_o    (m_axis_tdata_o),

@@ -4,14 +4,15 @@
 // and each sector leaves a start record (where its first history beat went)
 // and an end record (how many beats hold columns, its status). The equalizer
 // reads beats at any position it still holds, so overlap columns are read once
-// for each neighbouring segment. It reports how far it still needs the data,
-// which is what the overflow check measures against.
+// for each neighbouring segment. It reports how far it still needs the data.
+// A beat that finds the RAM full is dropped with the rest of its sector, and the
+// sector's end record then counts only the beats kept and carries OVERRUN.
 module srdc_elastic_buf
   import srdc_pkg::*;
   import srdc_eq_pkg::*;
 #(
-    parameter int unsigned SecDepth = 16,
-    parameter int unsigned EndDepth = 8
+    parameter int unsigned SecDepth = MaxInFlight,
+    parameter int unsigned EndDepth = NumSlots
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
@@ -29,7 +30,8 @@ module srdc_elastic_buf
     input  logic       [    EbAddrW-1:0] rd_addr_i,
     output lane_col_t  [ColsPerBeat-1:0] rd_data_o,
     input  logic                         keep_valid_i,
-    input  logic       [     EbPtrW-1:0] keep_ptr_i
+    input  logic       [     EbPtrW-1:0] keep_ptr_i,
+    output logic                         lost_o
 );
   `include "srdc_assert.svh"
 
@@ -37,6 +39,8 @@ module srdc_elastic_buf
   localparam int unsigned EndCountW = $clog2(EndDepth + 1);
 
   logic in_sector_q;
+  logic dropping_q;
+  logic lost_q;
   logic [EbPtrW-1:0] wr_ptr_q;
   logic [PosW-1:0] wr_count_q;
   logic [SeqW-1:0] seq_q;
@@ -45,6 +49,10 @@ module srdc_elastic_buf
   logic beat_write;
   logic sector_open;
   logic sector_close;
+  logic room;
+  logic store;
+  logic lose;
+  logic cut;
   lane_col_t [ColsPerBeat-1:0] beat_cols;
   logic [ColsPerBeat*NumLanes*SampleW-1:0] beat_samples;
   logic [ColsPerBeat-1:0] beat_erase;
@@ -67,6 +75,17 @@ module srdc_elastic_buf
   assign sector_open  = beat_write && fe_beat_i.hist && !in_sector_q;
   assign sector_close = beat_write && fe_beat_i.eos;
 
+  // Room against the oldest beat the equalizer still needs
+  logic [EbPtrW-1:0] keep_ptr;
+  logic [EbPtrW-1:0] fill;
+
+  assign keep_ptr = keep_valid_i ? keep_ptr_i : (sec_valid_o ? sec_o.base : wr_ptr_q);
+  assign fill = wr_ptr_q - keep_ptr;
+  assign room = 32'(fill) < EbDepth;
+  assign store = beat_write && !dropping_q && room;
+  assign lose = beat_write && !dropping_q && !room;
+  assign cut = dropping_q || lose;
+
   // Columns past the end of the sector read as zero
   always_comb begin
     for (int c = 0; c < ColsPerBeat; c++) begin
@@ -83,29 +102,37 @@ module srdc_elastic_buf
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_sector_q <= 1'b0;
+      dropping_q  <= 1'b0;
+      lost_q      <= 1'b0;
       wr_ptr_q    <= '0;
       wr_count_q  <= '0;
       seq_q       <= '0;
     end else if (flush_i) begin
       in_sector_q <= 1'b0;
+      dropping_q  <= 1'b0;
+      lost_q      <= 1'b0;
       wr_ptr_q    <= '0;
       wr_count_q  <= '0;
       seq_q       <= '0;
     end else begin
-      if (beat_write) begin
+      if (store) begin
         wr_ptr_q <= wr_ptr_q + 1'b1;
       end
 
       if (sector_open) begin
         in_sector_q <= 1'b1;
-        wr_count_q  <= PosW'(1);
-      end else if (beat_write) begin
+        wr_count_q  <= PosW'(store);
+      end else if (store) begin
         wr_count_q <= wr_count_q + 1'b1;
       end
 
       if (sector_close) begin
         in_sector_q <= 1'b0;
+        dropping_q  <= 1'b0;
+      end else if (lose) begin
+        dropping_q <= 1'b1;
       end
+      lost_q <= lose;
 
       if (sector_open || beat_empty) begin
         seq_q <= seq_q + 1'b1;
@@ -114,6 +141,7 @@ module srdc_elastic_buf
   end
 
   assign wr_count_o = wr_count_q;
+  assign lost_o = lost_q;
 
   // Sector records
   always_comb begin
@@ -126,10 +154,16 @@ module srdc_elastic_buf
     sec_push_data.status   = fe_beat_i.status;
   end
 
+  // A cut sector ends on its last kept beat, which is full
   always_comb begin
     end_push_data.nbeats = wr_count_q - PosW'(HistBeats) + PosW'(fe_beat_i.ncol != '0);
     end_push_data.last_ncol = (fe_beat_i.ncol == '0) ? NcolW'(ColsPerBeat) : fe_beat_i.ncol;
     end_push_data.status = fe_beat_i.status;
+    if (cut) begin
+      end_push_data.nbeats = (wr_count_q > PosW'(HistBeats)) ? wr_count_q - PosW'(HistBeats) : '0;
+      end_push_data.last_ncol = NcolW'(ColsPerBeat);
+      end_push_data.status = fe_beat_i.status | status_t'(1 << StOverrun);
+    end
   end
 
   srdc_fifo #(
@@ -174,7 +208,7 @@ module srdc_elastic_buf
   ) u_sample_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (beat_write),
+      .we_i   (store),
       .waddr_i(wr_ptr_q[EbAddrW-1:0]),
       .wdata_i(beat_samples),
       .re_i   (rd_en_i),
@@ -188,7 +222,7 @@ module srdc_elastic_buf
   ) u_erase_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (beat_write),
+      .we_i   (store),
       .waddr_i(wr_ptr_q[EbAddrW-1:0]),
       .wdata_i(beat_erase),
       .re_i   (rd_en_i),
@@ -204,14 +238,8 @@ module srdc_elastic_buf
     end
   end
 
-  // Fill against the oldest beat still needed
-  logic [EbPtrW-1:0] keep_ptr;
-  logic [EbPtrW-1:0] fill;
-
-  assign keep_ptr = keep_valid_i ? keep_ptr_i : (sec_valid_o ? sec_o.base : wr_ptr_q);
-  assign fill = wr_ptr_q - keep_ptr;
-
-  `SRDC_ASSERT(NoOverflow, beat_write |-> (32'(fill) < EbDepth), clk_i, rst_ni)
+  `SRDC_ASSERT(NoWriteWhenFull, store |-> room, clk_i, rst_ni)
+  `SRDC_ASSERT(DropOnlyInSector, dropping_q |-> in_sector_q, clk_i, rst_ni)
   `SRDC_ASSERT(FillInRange, 32'(fill) <= EbDepth, clk_i, rst_ni)
   `SRDC_ASSERT(NoSectorRecordOverflow, (sector_open || beat_empty) |-> !sec_full, clk_i, rst_ni)
   `SRDC_ASSERT(NoEndRecordOverflow, sector_close |-> !end_full, clk_i, rst_ni)
@@ -224,17 +252,21 @@ module srdc_elastic_buf
       clk_i, rst_ni)
   `SRDC_ASSERT(EmptyBetweenSectors, beat_empty |-> !in_sector_q, clk_i, rst_ni)
   `SRDC_ASSERT(DataInsideSector, (beat_write && !fe_beat_i.hist) |-> in_sector_q, clk_i, rst_ni)
-  `SRDC_ASSERT(HistBeforeData,
-               (beat_write && fe_beat_i.hist && in_sector_q) |-> (wr_count_q < PosW'(HistBeats)),
-               clk_i, rst_ni)
+  `SRDC_ASSERT(
+      HistBeforeData,
+      (beat_write && fe_beat_i.hist && in_sector_q && !dropping_q) |-> (wr_count_q < PosW'(HistBeats)),
+      clk_i, rst_ni)
   `SRDC_ASSERT(
       SosOnFirstData,
-      (beat_write && !fe_beat_i.hist) |-> (fe_beat_i.sos == (wr_count_q == PosW'(HistBeats))),
+      (beat_write && !fe_beat_i.hist && !dropping_q) |-> (fe_beat_i.sos == (wr_count_q == PosW'(HistBeats))),
       clk_i, rst_ni)
   `SRDC_ASSERT(
       FullBeatsBeforeEos,
       (beat_write && !fe_beat_i.eos && !fe_beat_i.hist) |-> (32'(fe_beat_i.ncol) == ColsPerBeat),
       clk_i, rst_ni)
+  `SRDC_COVER(CoverLoss, lose, clk_i, rst_ni)
+  `SRDC_COVER(CoverLossAtOpen, lose && sector_open, clk_i, rst_ni)
+
   `SRDC_ASSERT(NcolInRange, fe_valid_i |-> (32'(fe_beat_i.ncol) <= ColsPerBeat), clk_i, rst_ni)
   `SRDC_ASSERT(SectorLengthInRange, sector_close |-> (wr_count_q < PosW'(HistBeats + 16384)),
                clk_i, rst_ni)

@@ -22,7 +22,8 @@ module srdc_eq2d
     input  logic     [         31:0] bank_rdata_i,
     output logic                     eq_valid_o,
     output eq_beat_t                 eq_beat_o,
-    output seg_hdr_t                 eq_hdr_o
+    output seg_hdr_t                 eq_hdr_o,
+    output logic                     eb_lost_o
 );
   `include "srdc_assert.svh"
 
@@ -73,7 +74,8 @@ module srdc_eq2d
       .rd_addr_i   (rd_addr),
       .rd_data_o   (rd_data),
       .keep_valid_i(keep_valid),
-      .keep_ptr_i  (keep_ptr)
+      .keep_ptr_i  (keep_ptr),
+      .lost_o      (eb_lost_o)
   );
 
   srdc_eq_ctrl u_ctrl (

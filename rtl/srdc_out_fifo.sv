@@ -3,14 +3,16 @@
 // the front one of which drives the port. A data beat that finds the data area
 // full is dropped with the rest of its sector, and the sector's TLAST then
 // goes in as a TKEEP-zero closing beat with OVERFLOW, using the entries held
-// in reserve above the data area. On a datapath reset request we let the
-// presented beat go, close an open packet with a TKEEP-zero TRUNCATED beat and
-// then pulse flush_ack_o once.
+// in reserve above the data area. The reserve has a place for the closing beat
+// of every sector the sequencer can have in flight. On a datapath reset request
+// we let the presented beat go, close an open packet with a TKEEP-zero beat that
+// carries TRUNCATED and every status bit its sector has raised so far, and then
+// pulse flush_ack_o once.
 module srdc_out_fifo
   import srdc_pkg::*;
 #(
     parameter int unsigned DataDepth = 256,
-    parameter int unsigned ReserveDepth = NumSlots,
+    parameter int unsigned ReserveDepth = MaxInFlight + 2,
     localparam int unsigned Depth = DataDepth + ReserveDepth,
     localparam int unsigned AddrW = $clog2(Depth),
     localparam int unsigned CountW = $clog2(Depth + 1)
@@ -29,6 +31,11 @@ module srdc_out_fifo
     input  logic                    push_has_slot_i,
     input  logic    [    SlotW-1:0] push_slot_i,
     output logic                    close_ready_o,
+
+    // Status raised for a slot's sector before its closing beat
+    input logic                raise_i,
+    input logic    [SlotW-1:0] raise_slot_i,
+    input status_t             raise_status_i,
 
     // AXI4-Stream master
     output logic                 m_axis_tvalid_o,
@@ -157,12 +164,40 @@ module srdc_out_fifo
   // After the presented beat, a flush closes an open packet before anything else goes out
   assign close_now = flush_req_i && load_out && (pop ? !out_last : pkt_open_q);
 
+  // Status bits raised per slot since its sector began, kept for a cut packet
+  status_t [NumSlots-1:0] raised_q;
+  logic [SlotW-1:0] close_slot;
+  status_t cut_status;
+
+  assign close_slot = pop ? out_slot : open_slot_q;
+  assign cut_status = raised_q[close_slot] | status_t'(1 << StTruncated);
+
   // The packet to close may be the one whose first beat leaves in this very clock
   assign flush_close = pop ? pack_entry(
-      '0, '0, 1'b1, out_tag, status_t'(1 << StTruncated), out_has_slot, out_slot
+      '0, '0, 1'b1, out_tag, cut_status, out_has_slot, out_slot
   ) : pack_entry(
-      '0, '0, 1'b1, open_tag_q, status_t'(1 << StTruncated), open_has_slot_q, open_slot_q
+      '0, '0, 1'b1, open_tag_q, cut_status, open_has_slot_q, open_slot_q
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      raised_q <= '0;
+    end else if (flush_i) begin
+      raised_q <= '0;
+    end else begin
+      for (int s = 0; s < NumSlots; s++) begin
+        if (pop && out_last && out_has_slot && out_slot == SlotW'(s)) begin
+          raised_q[s] <= '0;
+        end
+        if (raise_i && raise_slot_i == SlotW'(s)) begin
+          raised_q[s] <= raised_q[s] | raise_status_i;
+        end
+        if (drop_beat && push_has_slot_i && push_slot_i == SlotW'(s)) begin
+          raised_q[s][StOverflow] <= 1'b1;
+        end
+      end
+    end
+  end
 
   srdc_ram_1r1w #(
       .Depth(Depth),
@@ -337,5 +372,7 @@ module srdc_out_fifo
   `SRDC_COVER(CoverDrop, drop_beat, clk_i, rst_ni)
   `SRDC_COVER(CoverDropOnLast, drop_beat && push_last_i, clk_i, rst_ni)
   `SRDC_COVER(CoverFlushClose, close_now, clk_i, rst_ni)
+  `SRDC_COVER(CoverReserveExhausted, !close_ready_o, clk_i, rst_ni)
+  `SRDC_COVER(CoverFlushCloseRaised, close_now && raised_q[close_slot] != '0, clk_i, rst_ni)
 
 endmodule

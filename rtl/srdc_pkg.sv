@@ -16,6 +16,7 @@ package srdc_pkg;
   localparam int unsigned NumSlots = 8;
   localparam int unsigned SlotW = 3;
   localparam int unsigned DescQueueDepth = 4;
+  localparam int unsigned MaxInFlight = 32;
   localparam int unsigned StatusW = 8;
   localparam int unsigned SyncPatW = 16;
   localparam int unsigned SyncLenCols = 16;

@@ -33,10 +33,10 @@ module srdc_regs
 
     input logic      stat_push_i,
     input stat_rec_t stat_rec_i,
-    input logic      track_lost_i,
 
     input logic [OvfColsW-1:0] overflow_cols_i,
     input logic                overrun_i,
+    input logic                eb_lost_i,
 
     input  logic                 bank_req_i,
     input  logic                 bank_copy_i,
@@ -86,6 +86,7 @@ module srdc_regs
   logic [GlobalCntW-1:0] ovf_cols_d, ovf_cols_q;
   logic [GlobalCntW-1:0] overrun_d, overrun_q;
   logic [GlobalCntW-1:0] stat_lost_d, stat_lost_q;
+  logic [GlobalCntW-1:0] eb_lost_d, eb_lost_q;
   logic reg_write, reg_read;
   logic [ApbAddrW-1:0] reg_addr;
 
@@ -143,6 +144,7 @@ module srdc_regs
       RegCntOvfCols: reg_rdata = ovf_cols_q;
       RegCntOverrun: reg_rdata = overrun_q;
       RegCntStatLost: reg_rdata = stat_lost_q;
+      RegCntEbLost: reg_rdata = eb_lost_q;
       RegStatWord0, RegStatWord0 + 16'd4, RegStatWord0 + 16'd8, RegStatWord0 + 16'd12,
       RegStatWord0 + 16'd16, RegStatWord0 + 16'd20, RegStatWord0 + 16'd24: begin
         reg_rdata = stat_empty ? '0 : stat_word(stat_head, 1'b1, paddr_i[4:2]);
@@ -289,7 +291,7 @@ module srdc_regs
       pending_d = 1'b0;
     end
 
-    if (stat_drop || track_lost_i) begin
+    if (stat_drop) begin
       lost_d = 1'b1;
     end
   end
@@ -298,7 +300,7 @@ module srdc_regs
   always_comb begin
     int_set = '0;
     int_set[IrqRecord] = stat_take;
-    int_set[IrqLost] = stat_drop || track_lost_i;
+    int_set[IrqLost] = stat_drop;
     int_set[IrqSwapDone] = swap_take_i;
     int_set[IrqShadowFree] = copy_busy_q && !copy_busy_i;
     int_set[IrqFlushDone] = flush_done_i;
@@ -322,11 +324,9 @@ module srdc_regs
     ovf_cols_d =
         count_up(ovf_cols_q, GlobalCntW'(overflow_cols_i), reg_write && reg_addr == RegCntOvfCols);
     overrun_d = count_up(overrun_q, GlobalCntW'(overrun_i), reg_write && reg_addr == RegCntOverrun);
-    stat_lost_d = count_up(
-      stat_lost_q,
-      GlobalCntW'(stat_drop) + GlobalCntW'(track_lost_i),
-      reg_write && reg_addr == RegCntStatLost
-    );
+    stat_lost_d =
+        count_up(stat_lost_q, GlobalCntW'(stat_drop), reg_write && reg_addr == RegCntStatLost);
+    eb_lost_d = count_up(eb_lost_q, GlobalCntW'(eb_lost_i), reg_write && reg_addr == RegCntEbLost);
   end
 
   // Status FIFO
@@ -413,6 +413,7 @@ module srdc_regs
       ovf_cols_q <= '0;
       overrun_q <= '0;
       stat_lost_q <= '0;
+      eb_lost_q <= '0;
     end else begin
       apb_state_q <= apb_state_d;
       pready_q <= pready_d;
@@ -433,6 +434,7 @@ module srdc_regs
       ovf_cols_q <= ovf_cols_d;
       overrun_q <= overrun_d;
       stat_lost_q <= stat_lost_d;
+      eb_lost_q <= eb_lost_d;
     end
   end
 

@@ -17,6 +17,7 @@ package srdc_regs_pkg;
   localparam logic [15:0] RegCntOvfCols = 16'h0040;
   localparam logic [15:0] RegCntOverrun = 16'h0044;
   localparam logic [15:0] RegCntStatLost = 16'h0048;
+  localparam logic [15:0] RegCntEbLost = 16'h004C;
   localparam logic [15:0] RegStatWord0 = 16'h0080;
   localparam logic [15:0] RegFeLoop = 16'h0100;
   localparam logic [15:0] RegFeTa = 16'h0104;
@@ -96,9 +97,9 @@ package srdc_regs_pkg;
     status_t status;
   } sector_track_t;
 
-  localparam int unsigned TrackDepth = 32;
+  localparam int unsigned TrackDepth = MaxInFlight;
   localparam int unsigned TrackCountW = $clog2(TrackDepth + 1);
-  localparam int unsigned LateCountW = 4;
+  localparam int unsigned LateCountW = 8;
 
   typedef enum logic [1:0] {
     FlIdle,

@@ -3,6 +3,8 @@
 // sector, and gets one of eight context slots that travels with its data until the closing
 // beat leaves. Descriptors that lost their sector (late or abandoned reads) are retired through
 // the front end as empty packets, and a datapath reset reports every sector in flight as FLUSHED.
+// The descriptor port only takes a descriptor that has a tracking place reserved, so at most
+// MaxInFlight sectors are ever paired and unreported, whatever the output does.
 module srdc_sequencer
   import srdc_pkg::*;
   import srdc_regs_pkg::*;
@@ -61,8 +63,7 @@ module srdc_sequencer
     input logic [      BinW-1:0] bin_value_i,
 
     output logic      stat_push_o,
-    output stat_rec_t stat_rec_o,
-    output logic      track_lost_o
+    output stat_rec_t stat_rec_o
 );
   `include "srdc_assert.svh"
 
@@ -122,7 +123,7 @@ module srdc_sequencer
   // Sectors awaiting their packet
   logic track_push, track_pop, track_full, track_empty;
   sector_track_t track_in, track_head;
-  logic [TrackCountW-1:0] track_count;
+  logic [TrackCountW-1:0] track_count, track_count_d;
   logic [TrackCountW-1:0] drain_left_d, drain_left_q;
 
   // Events of this clock
@@ -150,7 +151,7 @@ module srdc_sequencer
   // Late and abandoned descriptors leave before anything can pair with the queue head
   assign retire_pending = abandon_q || (late_q != '0);
   assign head_free = !queue_empty && !retire_pending;
-  assign retire_valid_o = retire_pending && !queue_empty && (fl_state_q == FlIdle) && !track_full;
+  assign retire_valid_o = retire_pending && !queue_empty && (fl_state_q == FlIdle);
   assign retire_tag_o = queue_head.tag;
   assign retire_status_o = abandon_q ? status_t'(1 << StAbandoned) : status_t'(1 << StDescLate);
   assign retire_fire = retire_valid_o && retire_ready_i;
@@ -308,9 +309,8 @@ module srdc_sequencer
       end
       FlRequest: begin
         if (flush_ack_i) begin
-          fl_state_d = FlPulse;
-          drain_left_d = track_count + TrackCountW'(track_push && !track_full)
-                       - TrackCountW'(track_pop);
+          fl_state_d   = FlPulse;
+          drain_left_d = track_count_d;
         end
       end
       FlPulse: begin
@@ -333,9 +333,13 @@ module srdc_sequencer
   assign flush_req_o = (fl_state_q == FlRequest);
   assign flush_o = (fl_state_q == FlPulse);
 
+  // Every queued descriptor will take one tracking place, by pairing or by retiring, so the
+  // port closes once the queue and the tracked sectors together fill the tracking FIFO
   assign ready_d = (fl_state_d == FlIdle || fl_state_d == FlDrain)
-                 && (queue_count_d < QueueCountW'(DescQueueDepth));
+                 && (queue_count_d < QueueCountW'(DescQueueDepth))
+                 && (32'(track_count_d) + 32'(queue_count_d) < TrackDepth);
   assign queue_count_d = queue_count + QueueCountW'(desc_push) - QueueCountW'(desc_pop);
+  assign track_count_d = track_count + TrackCountW'(track_push) - TrackCountW'(track_pop);
 
   // Sectors in flight, in pairing order
   always_comb begin
@@ -358,8 +362,7 @@ module srdc_sequencer
   end
 
   assign track_push = pair || retire_fire;
-  assign track_pop = (sector_done_i || drain_pop) && !track_empty;
-  assign track_lost_o = track_push && track_full;
+  assign track_pop  = (sector_done_i || drain_pop) && !track_empty;
 
   srdc_fifo #(
       .T(sector_track_t),
@@ -368,7 +371,7 @@ module srdc_sequencer
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(1'b0),
-      .push_i (track_push && !track_full),
+      .push_i (track_push),
       .data_i (track_in),
       .full_o (track_full),
       .pop_i  (track_pop),
@@ -496,7 +499,8 @@ module srdc_sequencer
   `SRDC_ASSERT(RiseNotInSector, gate_rise && starts_ok |-> !cur_active_q, clk_i, rst_ni)
   `SRDC_ASSERT(PairOnce, !(pair && retire_fire), clk_i, rst_ni)
   `SRDC_ASSERT(LateCountBounded,
-               kill_wait || (gate_rise && !starts_ok) |-> late_q < LateCountW'(14), clk_i, rst_ni)
+               kill_wait || (gate_rise && !starts_ok) |-> 32'(late_q) + 2 < 2 ** LateCountW, clk_i,
+               rst_ni)
 
   // Slots and reports
   `SRDC_ASSERT(DoneFreesLiveSlot,
@@ -509,6 +513,7 @@ module srdc_sequencer
   `SRDC_ASSERT(NoDoneAfterFlush, fl_state_q == FlPulse || drain_pop |-> !sector_done_i, clk_i,
                rst_ni)
   `SRDC_ASSERT(TrackNeverFull, track_push |-> !track_full, clk_i, rst_ni)
+  `SRDC_ASSERT(TrackPlaceReserved, 32'(track_count) + 32'(queue_count) <= TrackDepth, clk_i, rst_ni)
   `SRDC_ASSERT(StartsOneAtATime, start |-> !cur_active_q || end_now, clk_i, rst_ni)
 
 endmodule

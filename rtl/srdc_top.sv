@@ -66,7 +66,6 @@ module srdc_top
   /* verilator lint_on UNUSEDSIGNAL */
   logic stat_push;
   stat_rec_t stat_rec;
-  logic track_lost;
 
   // Sector contexts and control
   ctx_t [NumSlots-1:0] ctx;
@@ -112,6 +111,7 @@ module srdc_top
   logic [2:0] overflow_cols;
   logic overrun;
   logic obuf_overrun;
+  logic eb_lost;
 
   srdc_regs u_regs (
       .clk_i          (clk_i),
@@ -138,9 +138,9 @@ module srdc_top
       .flush_done_i   (flush_done),
       .stat_push_i    (stat_push),
       .stat_rec_i     (stat_rec),
-      .track_lost_i   (track_lost),
       .overflow_cols_i(OvfColsW'(overflow_cols)),
       .overrun_i      (overrun || obuf_overrun),
+      .eb_lost_i      (eb_lost),
       .bank_req_i     (bank_req),
       .bank_copy_i    (bank_copy),
       .bank_addr_i    (bank_addr),
@@ -200,8 +200,7 @@ module srdc_top
       .bin_slot_i        ('0),
       .bin_value_i       ('0),
       .stat_push_o       (stat_push),
-      .stat_rec_o        (stat_rec),
-      .track_lost_o      (track_lost)
+      .stat_rec_o        (stat_rec)
   );
 
   srdc_frontend u_frontend (
@@ -250,7 +249,8 @@ module srdc_top
       .bank_rdata_i(bank_rdata),
       .eq_valid_o  (eq_valid),
       .eq_beat_o   (eq_beat),
-      .eq_hdr_o    (eq_hdr)
+      .eq_hdr_o    (eq_hdr),
+      .eb_lost_o   (eb_lost)
   );
 
   srdc_detector u_detector (

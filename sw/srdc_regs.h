@@ -17,6 +17,7 @@
 #define SRDC_CNT_OVF_COLS   0x0040u
 #define SRDC_CNT_OVERRUN    0x0044u
 #define SRDC_CNT_STAT_LOST  0x0048u
+#define SRDC_CNT_EB_LOST    0x004Cu
 #define SRDC_STAT(w)        (0x0080u + 4u * (uint32_t)(w))
 #define SRDC_STAT_WORDS     7u
 #define SRDC_STAT_POP_WORD  6u

@@ -89,7 +89,12 @@ def truncated_ok(sector, packet):
     if len(body) >= len(full) or not body:
         return False
     prefix = [(d, k, 0, sector["tag"]) for d, k, _, _ in full[: len(body)]]
-    return body == prefix and packet[-1] == (0, 0, 1, sector["tag"] | (TRUNCATED << 16))
+    data, keep, last, user = packet[-1]
+    status = user >> 16
+
+    # The closing beat keeps what the sector's records and any overflow raised before the reset
+    return (body == prefix and (data, keep, last, user & 0xFFFF) == (0, 0, 1, sector["tag"])
+            and status & TRUNCATED and status & ~(TRUNCATED | OVERFLOW | sector["status"]) == 0)
 
 
 def main():
@@ -98,6 +103,7 @@ def main():
     parser.add_argument("--no-overflow", action="store_true")
     parser.add_argument("--expect-overflow", action="store_true")
     parser.add_argument("--expect-truncated", action="store_true")
+    parser.add_argument("--expect-kept", action="store_true", help="a cut packet must keep OVERFLOW")
     args = parser.parse_args()
     run = pathlib.Path(args.directory)
 
@@ -171,6 +177,9 @@ def main():
 
     if args.expect_truncated and not truncated:
         errors.append("no packet was closed by the datapath reset, the test missed its point")
+    kept = [packet for _, packet in matched if packet[-1][3] >> 16 & TRUNCATED and packet[-1][3] >> 16 & OVERFLOW]
+    if args.expect_kept and not kept:
+        errors.append("no packet closed by the datapath reset kept OVERFLOW")
 
     for line in errors:
         print(f"check_reasm: {line}")

@@ -57,6 +57,7 @@ REASM_TESTS = [
     ("flush_first_beat", "+seed=18 +sectors=40 +flush_after=20 +flush_on_first=1 +ready_pct=50", ["--expect-truncated"]),
     ("flush_mid_packet", "+seed=25 +sectors=40 +flush_after=20 +flush_mid_packet=1 +ready_pct=60", ["--expect-truncated"]),
     ("flush_mid_stall", "+seed=26 +sectors=60 +flush_after=30 +flush_mid_packet=1 +stall_pct=8 +stall_max=600", ["--expect-truncated"]),
+    ("flush_overflowed", "+seed=27 +sectors=60 +flush_after=30 +flush_on_overflow=1 +stall_pct=8 +stall_max=2000", ["--expect-truncated", "--expect-kept"]),
     ("reset_busy", "+seed=10 +sectors=40 +reset_after=15 +ready_pct=60", []),
     ("reset_stalled", "+seed=17 +sectors=50 +reset_after=25 +stall_pct=8 +stall_max=1500", []),
 ]

@@ -32,6 +32,7 @@ module srdc_reasm_tb;
   int unsigned reset_after = 0;
   int unsigned flush_on_first = 0;
   int unsigned flush_mid_packet = 0;
+  int unsigned flush_on_overflow = 0;
   string out_dir = ".";
 
   // DUT signals
@@ -114,6 +115,9 @@ module srdc_reasm_tb;
       .push_has_slot_i   (push_has_slot),
       .push_slot_i       (push_slot),
       .close_ready_o     (close_ready),
+      .raise_i           (rec_push && !rec_in.empty && rec_in.has_slot),
+      .raise_slot_i      (rec_in.slot),
+      .raise_status_i    (rec_in.status),
       .m_axis_tvalid_o   (tvalid),
       .m_axis_tready_i   (tready),
       .m_axis_tdata_o    (tdata),
@@ -383,6 +387,9 @@ module srdc_reasm_tb;
     if (flush_mid_packet != 0) begin
       while (!packet_open) @(negedge clk);
     end
+    if (flush_on_overflow != 0) begin
+      while (!(packet_open && u_out_fifo.dropping_q)) @(negedge clk);
+    end
     flush_req = 1'b1;
     while (!flush_ack) @(negedge clk);
 
@@ -455,6 +462,7 @@ module srdc_reasm_tb;
     void'($value$plusargs("reset_after=%d", reset_after));
     void'($value$plusargs("flush_on_first=%d", flush_on_first));
     void'($value$plusargs("flush_mid_packet=%d", flush_mid_packet));
+    void'($value$plusargs("flush_on_overflow=%d", flush_on_overflow));
     void'($value$plusargs("out=%s", out_dir));
     void'($urandom(seed));
 

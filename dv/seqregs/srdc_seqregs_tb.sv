@@ -22,6 +22,7 @@ module srdc_seqregs_tb;
   localparam logic [15:0] AddrCntOvf = 16'h0040;
   localparam logic [15:0] AddrCntOverrun = 16'h0044;
   localparam logic [15:0] AddrCntLost = 16'h0048;
+  localparam logic [15:0] AddrCntEbLost = 16'h004C;
   localparam logic [15:0] AddrStat0 = 16'h0080;
   localparam logic [15:0] AddrStat6 = 16'h0098;
   localparam logic [15:0] AddrBank = 16'h1000;
@@ -79,7 +80,7 @@ module srdc_seqregs_tb;
   logic [SlotW-1:0] erase_slot, slip_slot, sync_slot, bin_slot;
   logic [2:0] erase_cols;
   logic [BinW-1:0] bin_value;
-  logic stat_push, track_lost;
+  logic stat_push;
   stat_rec_t stat_rec;
 
   logic psel = 0, penable = 0, pwrite = 0;
@@ -90,6 +91,7 @@ module srdc_seqregs_tb;
   logic pready, pslverr, irq;
   logic [2:0] overflow_cols = 0;
   logic overrun = 0;
+  logic eb_lost = 0;
   logic bank_req = 0, bank_copy = 0, thr_req = 0, thr_copy = 0;
   logic [8:0] bank_addr = 0;
   logic [5:0] thr_addr = 0;
@@ -143,8 +145,7 @@ module srdc_seqregs_tb;
       .bin_slot_i(bin_slot),
       .bin_value_i(bin_value),
       .stat_push_o(stat_push),
-      .stat_rec_o(stat_rec),
-      .track_lost_o(track_lost)
+      .stat_rec_o(stat_rec)
   );
 
   srdc_regs u_regs (
@@ -172,9 +173,9 @@ module srdc_seqregs_tb;
       .flush_done_i(flush_done),
       .stat_push_i(stat_push),
       .stat_rec_i(stat_rec),
-      .track_lost_i(track_lost),
       .overflow_cols_i(overflow_cols),
       .overrun_i(overrun),
+      .eb_lost_i(eb_lost),
       .bank_req_i(bank_req),
       .bank_copy_i(bank_copy),
       .bank_addr_i(bank_addr),
@@ -484,10 +485,16 @@ module srdc_seqregs_tb;
   // Clock of the last acknowledge, and records pushed since reset
   int unsigned ack_cyc;
   int stat_pushes = 0;
+  int pushed_tag[$];
+  int pushed_status[$];
 
   always @(posedge clk) begin
     if (rst_n && flush_ack) ack_cyc = cyc;
-    if (rst_n && stat_push) stat_pushes++;
+    if (rst_n && stat_push) begin
+      stat_pushes++;
+      pushed_tag.push_back(int'(stat_rec.tag));
+      pushed_status.push_back(int'(stat_rec.status));
+    end
   end
 
   // Context seen by the datapath matches the current sector

@@ -7,7 +7,7 @@ task automatic test_regs();
   logic [15:0] unmapped[] = '{
       16'h0018,
       16'h003C,
-      16'h004C,
+      16'h0050,
       16'h007C,
       16'h009C,
       16'h00FC,
@@ -36,6 +36,7 @@ task automatic test_regs();
   rd_expect(AddrCntOvf, 0);
   rd_expect(AddrCntOverrun, 0);
   rd_expect(AddrCntLost, 0);
+  rd_expect(AddrCntEbLost, 0);
   for (int i = 0; i < 7; i++) rd_expect(AddrStat0 + 16'(4 * i), 0);
   foreach (rw_regs[i]) rd_expect(rw_regs[i].addr, rw_regs[i].reset);
 
@@ -474,6 +475,61 @@ task automatic test_min_sector();
   if (no_slot == 0) fail("257-clock sectors never ran out of slots");
 endtask
 
+// Forty short sectors behind a held output. The descriptor port closes once 32 sectors are
+// tracked or queued, so the sector after them waits for its descriptor and turns DESC_LATE.
+task automatic test_in_flight();
+  int tags[$];
+  int lengths[$];
+  for (int t = 0; t < 40; t++) begin
+    tags.push_back(300 + t);
+    lengths.push_back(20);
+  end
+  out_hold = 1;
+  pushed_tag.delete();
+  pushed_status.delete();
+  run_read(tags, lengths);
+  tick(50);
+  expect_eq("descriptors taken with the output held", accepted_tags.size(), TrackDepth);
+  expect_eq("desc_ready with every place reserved", desc_ready, 0);
+  expect_eq("records written with the output held", pushed_tag.size(), 0);
+  out_hold = 0;
+  wait_idle(8000);
+  expect_eq("records", pushed_tag.size(), 40);
+  foreach (pushed_tag[i]) begin
+    int want = (i < NumSlots) ? 0 : (i < TrackDepth) ? NoSlot : (i == TrackDepth) ? DescLate :
+        Abandoned;
+    expect_eq($sformatf("record %0d tag", i), pushed_tag[i], 300 + i);
+    expect_eq($sformatf("record %0d status", i), pushed_status[i], want);
+  end
+
+  // Only the status FIFO, which nobody reads here, drops records
+  rd_expect(AddrCntLost, 40 - StatDepth);
+
+  // A datapath reset with every place taken writes a FLUSHED record for each tracked sector
+  hw_reset();
+  accepted_tags.delete();
+  pushed_tag.delete();
+  pushed_status.delete();
+  out_hold = 1;
+  for (int t = 0; t < 40; t++) push_desc(400 + t, 20, t == 39);
+  tick(2);
+  read_gate = 1;
+  tick(TrackDepth * 20 + 60);
+  expect_eq("descriptors taken before the reset", accepted_tags.size(), TrackDepth);
+  wr(AddrCtrl, 32'h1);
+  tick(100);
+  read_gate = 0;
+  out_hold = 0;
+  wait_idle(8000);
+  expect_eq("records after the reset", pushed_tag.size(), 40);
+  foreach (pushed_tag[i]) begin
+    expect_eq($sformatf("record %0d tag after the reset", i), pushed_tag[i], 400 + i);
+    if (i < TrackDepth && (pushed_status[i] & Flushed) == 0)
+      fail($sformatf("in_flight: tag %0d tracked at the reset has status 0x%02x", pushed_tag[i],
+                     pushed_status[i]));
+  end
+endtask
+
 // Status FIFO full: drop, sticky flag, counter, and a pop in the push clock
 task automatic test_stat_full();
   logic [31:0] d;
@@ -752,9 +808,15 @@ task automatic test_counters();
   overrun = 1;
   tick();
   overrun = 0;
+  eb_lost = 1;
+  tick(2);
+  eb_lost = 0;
   tick(2);
   rd_expect(AddrCntOvf, 7);
   rd_expect(AddrCntOverrun, 1);
+  rd_expect(AddrCntEbLost, 2);
+  wr(AddrCntEbLost, 0);
+  rd_expect(AddrCntEbLost, 0);
 
   // A read in the clock of an increment returns the value before it
   fork
@@ -945,6 +1007,7 @@ task automatic run_one(input string name, input string only);
     "edges": test_edges();
     "no_slot": test_no_slot();
     "min_sector": test_min_sector();
+    "in_flight": test_in_flight();
     "stat_full": test_stat_full();
     "dp_reset": test_dp_reset();
     "dp_reset_idle": test_dp_reset_idle();
@@ -968,6 +1031,7 @@ task automatic run_all(input string only);
       "edges",
       "no_slot",
       "min_sector",
+      "in_flight",
       "stat_full",
       "dp_reset",
       "dp_reset_idle",

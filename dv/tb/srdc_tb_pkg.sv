@@ -19,7 +19,10 @@ package srdc_tb_pkg;
   // Sector status bits
   localparam int SectorDescLate = 'h02;
   localparam int SectorTruncated = 'h04;
+  localparam int SectorOverflow = 'h08;
+  localparam int SectorOverrun = 'h10;
   localparam int SectorFlushed = 'h20;
+  localparam int SectorNoSlot = 'h40;
   localparam int SectorAbandoned = 'h80;
 
   // Random source of its own, so a seed gives the same media on any simulator

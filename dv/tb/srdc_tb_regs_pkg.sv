@@ -11,6 +11,8 @@ package srdc_tb_regs_pkg;
   localparam int StatusLevelLsb = 8;
   localparam logic [15:0] RegIntStatus = 16'h0010;
   localparam logic [31:0] IntFlushDone = 32'h10;
+  localparam logic [15:0] RegCntStatLost = 16'h0048;
+  localparam logic [15:0] RegCntEbLost = 16'h004c;
   localparam logic [15:0] RegStat0 = 16'h0080;
   localparam int StatWords = 7;
   localparam int StatValidBit = 31;
@@ -32,6 +34,8 @@ package srdc_tb_regs_pkg;
   localparam int DefaultPreambleLen = 256;
   localparam int MinPreambleLen = 128;
   localparam int LateDescClocks = 30;
+  localparam int MaxInFlight = 32;
+  localparam int NumBankEntries = 16;
 
   // A back-to-back sector starts 81 to 84 samples into its preamble. The gate rises one clock
   // before the sector starts, so it is placed 4 samples earlier to give the first sector the same lag.

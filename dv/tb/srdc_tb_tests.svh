@@ -620,6 +620,253 @@ task automatic test_dp_reset_late();
   end
 endtask
 
+// Tags of every packet that leaves, in order
+int left_tags[$];
+
+task automatic log_packets();
+  forever begin
+    @(posedge clk);
+    if (rst_n && tvalid && tready && tlast) left_tags.push_back(int'(tuser[15:0]));
+  end
+endtask
+
+// The output FIFO reserve must always hold a place for a closing beat
+int close_waits;
+
+task automatic watch_reserve();
+  forever begin
+    @(posedge clk);
+    if (rst_n && !dut.u_detector.close_ready) close_waits++;
+  end
+endtask
+
+// Keeps the status FIFO empty while the output drains
+bit polling;
+
+task automatic poll_records();
+  polling = 1;
+  while (polling) begin
+    read_records();
+    repeat (4) @(posedge clk);
+  end
+endtask
+
+function automatic void expect_status(int tag, int status);
+  if (packet_check.closing_status(tag) != status) begin
+    $error("tag %0d closed with status 0x%02x, expected 0x%02x", tag,
+           packet_check.closing_status(tag), status);
+    errors++;
+  end
+endfunction
+
+// Slotless empty sectors pile up behind an output held not ready. Eight sectors hold every slot
+// and overfill the output FIFO's data area, so that the closing beats land in its reserve. Four
+// more start without a slot, and a 40-sector read whose gate falls in its first sector leaves
+// 39 retired descriptors. Then a read whose descriptors wait behind the closed descriptor port
+// turns DESC_LATE. Once 32 sectors are in flight the retire path and the port wait.
+task automatic test_empty_flood();
+  read_plan slot_read;
+  read_plan no_slot_read;
+  read_plan cut_read;
+  read_plan late_read;
+  int lengths[$];
+  int expected_tags[$];
+  logic [31:0] value;
+  packet_check.check_latency = 0;
+  checker_setup();
+
+  // The error-rate limit is meant for long sectors, and the model checks every bit of these
+  packet_check.check_bits = 0;
+  repeat (8) lengths.push_back(200);
+  slot_read = new_read(ModeDual, lengths);
+  no_slot_read = new_read(ModeDual, '{100, 100, 100, 100});
+  lengths.delete();
+  repeat (40) lengths.push_back(400);
+  cut_read = new_read(ModeDual, lengths);
+  cut_read.sectors[0].gate_fall_col = 200;
+  late_read = new_read(ModeDual, '{300, 300, 300});
+  foreach (reads[r])
+    foreach (reads[r].sectors[s]) expected_tags.push_back(reads[r].sectors[s].tag);
+  sink.hold_low = 1;
+  fork
+    log_packets();
+    watch_reserve();
+  join_none
+  play_reads();
+  fork
+    follow_rates();
+  join_none
+  wait_play_clock(late_read.fall_clock + 200);
+  $display("empty_flood: %0d descriptors taken, %0d packets out with the output held",
+           ctrl.accepted.items.size(), left_tags.size());
+  if (desc_ready || ctrl.accepted.items.size() > MaxInFlight || left_tags.size() != 0) begin
+    $error("descriptor port open or packets out while the output is held");
+    errors++;
+  end
+
+  // Slow release, so that the records can be read as the packets leave
+  sink.drop_pct = 97;
+  sink.hold_low = 0;
+  fork
+    poll_records();
+  join_none
+  drain();
+  polling = 0;
+  repeat (200) @(posedge clk);
+  read_records();
+
+  if (left_tags != expected_tags) begin
+    $error("packet order differs from the descriptor order: %0d packets for %0d tags",
+           left_tags.size(), expected_tags.size());
+    errors++;
+  end
+  foreach (slot_read.sectors[s]) begin
+    int status = packet_check.closing_status(slot_read.sectors[s].tag);
+    if (status != 0 && status != SectorOverflow) begin
+      $error("tag %0d closed with status 0x%02x", slot_read.sectors[s].tag, status);
+      errors++;
+    end
+  end
+  if (packet_check.closing_status(slot_read.sectors[7].tag) != SectorOverflow) begin
+    $error("the output FIFO never overflowed, so the reserve was not exercised");
+    errors++;
+  end
+  foreach (no_slot_read.sectors[s]) expect_status(no_slot_read.sectors[s].tag, SectorNoSlot);
+  expect_status(cut_read.sectors[0].tag, SectorNoSlot | SectorTruncated);
+  for (int s = 1; s < cut_read.sectors.size(); s++)
+    expect_status(cut_read.sectors[s].tag, SectorAbandoned);
+  expect_status(late_read.sectors[0].tag, SectorDescLate);
+  for (int s = 1; s < late_read.sectors.size(); s++)
+    expect_status(late_read.sectors[s].tag, SectorAbandoned);
+  if (packet_check.records != expected_tags.size()) begin
+    $error("%0d status records for %0d sectors", packet_check.records, expected_tags.size());
+    errors++;
+  end
+  apb.read_ok(RegCntStatLost, value);
+  if (value != 0) begin
+    $error("%0d status records lost", value);
+    errors++;
+  end
+  if (close_waits != 0) begin
+    $error("the reassembly waited %0d clocks for a closing-beat place", close_waits);
+    errors++;
+  end
+endtask
+
+// A datapath reset while the packet at the port has already overflowed keeps OVERFLOW beside
+// TRUNCATED. A clean read follows once the reset is over.
+task automatic test_dp_reset_overflow();
+  read_plan first_read;
+  read_plan second_read;
+  logic [31:0] status;
+  int cut_tag;
+  checker_setup();
+  packet_check.check_latency = 0;
+  first_read = new_read(ModeDual, '{3000});
+  second_read = new_read(ModeDual, '{2000});
+  second_read.gap_cols = 16000;
+  cut_tag = first_read.sectors[0].tag;
+  play_reads();
+  fork
+    follow_rates();
+  join_none
+
+  // Let a few beats out, then stall until the FIFO has dropped the rest
+  while (packet_check.beat_in_packet < 4) @(posedge clk);
+  sink.hold_low = 1;
+  wait_play_clock(first_read.sectors[0].col_clock[2400] + 1200);
+  apb.write_ok(RegCtrl, CtrlDpReset);
+  packet_check.skip_limit = ctrl.accepted.items.size();
+  sink.hold_low = 0;
+  status = StatusFlushBusy;
+  while ((status & StatusFlushBusy) != 0 && play_clock < second_read.rise_clock)
+    apb.read_ok(RegStatus, status);
+  if ((status & StatusFlushBusy) != 0) begin
+    $error("datapath reset still busy at the next read");
+    errors++;
+  end
+  read_records();
+  drain();
+  read_records();
+
+  expect_status(cut_tag, SectorTruncated | SectorOverflow);
+  expect_status(second_read.sectors[0].tag, 0);
+  if (packet_check.records != ctrl.accepted.items.size()) begin
+    $error("%0d status records for %0d descriptors", packet_check.records,
+           ctrl.accepted.items.size());
+    errors++;
+  end
+endtask
+
+// Back-to-back short sectors, each with its own bank, so that every sector waits for a bank load
+int eb_worst_fill;
+int eb_losses;
+localparam int EqFloodLength = 24;
+
+task automatic watch_elastic_buffer();
+  forever begin
+    @(posedge clk);
+    if (rst_n && int'(dut.u_eq2d.u_elastic_buf.fill) > eb_worst_fill)
+      eb_worst_fill = int'(dut.u_eq2d.u_elastic_buf.fill);
+    if (rst_n && dut.u_eq2d.u_elastic_buf.lose) eb_losses++;
+  end
+endtask
+
+// Legal traffic cannot fill the buffer, so the second read stalls the equalizer from the
+// testbench: segment 1 of its first sector may not start for 400 clocks. That sector must
+// come out cut with OVERRUN and the sector after it bit-exact.
+localparam int EqStallClocks = 400;
+
+task automatic test_eq_overflow();
+  read_plan flood_read;
+  read_plan stall_read;
+  int lengths[$];
+  int flood_fill;
+  logic [31:0] value;
+  checker_setup();
+  packet_check.check_bits = 0;
+  for (int s = 0; s < 40; s++) lengths.push_back(EqFloodLength);
+  flood_read = new_read(ModeDual, lengths);
+  foreach (flood_read.sectors[s]) flood_read.sectors[s].bank_init = s % NumBankEntries;
+  stall_read = new_read(ModeDual, '{3000, 2000});
+  stall_read.gap_cols = 2000;
+  fork
+    watch_elastic_buffer();
+  join_none
+  play_reads();
+  fork
+    follow_rates();
+  join_none
+
+  wait_play_clock(stall_read.rise_clock);
+  flood_fill = eb_worst_fill;
+  $display("eq_overflow: worst elastic buffer fill %0d of 128 beats over %0d sectors, %0d cut",
+           flood_fill, flood_read.sectors.size(), eb_losses);
+  if (eb_losses != 0) begin
+    $error("legal traffic cut %0d sectors in the elastic buffer", eb_losses);
+    errors++;
+  end
+
+  wait_play_clock(stall_read.sectors[0].col_clock[900]);
+  $display("eq_overflow: worst fill %0d beats up to column 900 of a 3,000-column sector after a bank change",
+           eb_worst_fill);
+  packet_check.check_latency = 0;
+  force dut.u_eq2d.u_ctrl.go = 1'b0;
+  repeat (EqStallClocks) @(posedge clk);
+  release dut.u_eq2d.u_ctrl.go;
+  drain();
+
+  apb.read_ok(RegCntEbLost, value);
+  $display("eq_overflow: stall cut %0d sectors, worst fill %0d beats, CNT_EB_LOST %0d", eb_losses,
+           eb_worst_fill, value);
+  if (eb_losses != 1 || value != 1) begin
+    $error("%0d sectors cut and CNT_EB_LOST %0d after one stall", eb_losses, value);
+    errors++;
+  end
+  expect_status(stall_read.sectors[0].tag, SectorOverrun);
+  expect_status(stall_read.sectors[1].tag, 0);
+endtask
+
 // Sixteen 4 KiB sectors mixing modes at their highest rates
 task automatic test_throughput();
   read_plan read = new();
@@ -674,6 +921,13 @@ task automatic run_test();
     "hw_reset": test_hw_reset();
     "dp_reset": test_dp_reset();
     "dp_reset_late": test_dp_reset_late();
+    "dp_reset_overflow": test_dp_reset_overflow();
+    "empty_flood": test_empty_flood();
+    "eq_overflow": begin
+      preamble_len = MinPreambleLen;
+      plant.preamble_len = preamble_len;
+      test_eq_overflow();
+    end
     "throughput": test_throughput();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
