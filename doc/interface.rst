@@ -344,7 +344,8 @@ that none of them can overflow however long the output stalls:
      - One per sector with columns, which always has a slot
    * - Dispatch-order FIFO
      - 48
-     - One record per empty sector in flight, and the segment records
+     - One record per empty sector in flight, and 16 places for segment
+       records
    * - Output FIFO reserve
      - 34
      - One closing beat per sector in flight, and two beats of slack
@@ -352,7 +353,13 @@ that none of them can overflow however long the output stalls:
 Because the reserve always has room for a closing beat, the reassembly never
 waits for the output. A segment record waits only for its own engine, and
 data beats that find the output FIFO's 256-entry data area full are dropped
-(``OVERFLOW``).
+(``OVERFLOW``). Segment records then stay in the FIFO only for the detection
+latency, which the output cannot lengthen. Only a sector's last segment can
+be shorter than 1,024 body columns, and only sectors with slots have
+segments, so at most 8 short segments are in flight. A full segment takes at
+least 307 clocks to arrive, so at most 7 of them are pushed within the
+1,800-clock latency limit. That makes 15 segment records, within the 16
+places.
 
 The sequencer counts the late sectors that still owe a descriptor in 8 bits,
 so software must not let more than 254 of them build up.
@@ -385,9 +392,9 @@ Errors and their outcomes
        raised for it, every other sector in flight is reported ``FLUSHED``,
        and the rest of the read is ``ABANDONED``.
    * - 32 sectors in flight
-     - ``desc_ready_o`` stays low and retiring waits until a record is
-       written. A sector that starts meanwhile waits for its descriptor and
-       is ``DESC_LATE`` if the gate falls first.
+     - ``desc_ready_o`` stays low until a record is written. A sector that
+       starts meanwhile waits for its descriptor and is ``DESC_LATE`` if the
+       gate falls first.
    * - Elastic buffer full
      - The sector keeps the columns written so far and gets ``OVERRUN``.
        ``CNT_EB_LOST`` counts it. See below.
@@ -415,6 +422,8 @@ with legal traffic at that preamble. A shorter preamble is not excluded, and
 the rule above then applies. The ``eq_overflow`` test runs the worst case at
 the 128-column preamble, 40 back-to-back 24-column sectors with a new bank
 each, and then forces a loss by stalling the equalizer from the testbench.
+Its worst fill without the stall is 29 of 128 beats, in the 3,000-column
+sector after a bank change (``make test-top``, ``eq_overflow`` seed 27).
 
 ``sec_abort_o`` is high in clock t+1 when the gate is high in clock t-1, low
 in clock t, a sector is in progress and ``sec_end_i`` is low in clock t. A

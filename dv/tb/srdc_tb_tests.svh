@@ -848,7 +848,7 @@ task automatic test_eq_overflow();
   end
 
   wait_play_clock(stall_read.sectors[0].col_clock[900]);
-  $display("eq_overflow: worst fill %0d beats up to column 900 of a 3,000-column sector after a bank change",
+  $display("eq_overflow: worst fill %0d beats up to column 900 of the next sector, a bank change",
            eb_worst_fill);
   packet_check.check_latency = 0;
   force dut.u_eq2d.u_ctrl.go = 1'b0;
