@@ -26,7 +26,8 @@ module srdc_eq2d
     output logic                                    seg_bank_pop_o,
     output logic                                    eq_valid_o,
     output eq_beat_t                                eq_beat_o,
-    output seg_hdr_t                                eq_hdr_o
+    output seg_hdr_t                                eq_hdr_o,
+    output logic                                    eb_lost_o
 );
   `include "srdc_assert.svh"
 
@@ -83,7 +84,8 @@ module srdc_eq2d
       .rd_addr_i   (rd_addr),
       .rd_data_o   (rd_data),
       .keep_valid_i(keep_valid),
-      .keep_ptr_i  (keep_ptr)
+      .keep_ptr_i  (keep_ptr),
+      .lost_o      (eb_lost_o)
   );
 
   srdc_eq_ctrl u_ctrl (

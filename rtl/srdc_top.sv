@@ -66,7 +66,6 @@ module srdc_top
   logic [ApbDataW-1:0] thr_rdata;
   logic stat_push;
   stat_rec_t stat_rec;
-  logic track_lost;
 
   // Sector contexts and control
   ctx_t [NumSlots-1:0] ctx;
@@ -120,6 +119,7 @@ module srdc_top
   logic [2:0] overflow_cols;
   logic overrun;
   logic obuf_overrun;
+  logic eb_lost;
 
   srdc_regs u_regs (
       .clk_i          (clk_i),
@@ -146,9 +146,9 @@ module srdc_top
       .flush_done_i   (flush_done),
       .stat_push_i    (stat_push),
       .stat_rec_i     (stat_rec),
-      .track_lost_i   (track_lost),
       .overflow_cols_i(OvfColsW'(overflow_cols)),
       .overrun_i      (overrun || obuf_overrun),
+      .eb_lost_i      (eb_lost),
       .bank_req_i     (bank_req),
       .bank_copy_i    (bank_copy),
       .bank_addr_i    (bank_addr),
@@ -208,8 +208,7 @@ module srdc_top
       .bin_slot_i        (bin_slot),
       .bin_value_i       (bin_value),
       .stat_push_o       (stat_push),
-      .stat_rec_o        (stat_rec),
-      .track_lost_o      (track_lost)
+      .stat_rec_o        (stat_rec)
   );
 
   srdc_frontend u_frontend (
@@ -281,7 +280,8 @@ module srdc_top
       .seg_bank_pop_o  (seg_bank_pop),
       .eq_valid_o      (eq_valid),
       .eq_beat_o       (eq_beat),
-      .eq_hdr_o        (eq_hdr)
+      .eq_hdr_o        (eq_hdr),
+      .eb_lost_o       (eb_lost)
   );
 
   srdc_detector u_detector (
