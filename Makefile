@@ -10,7 +10,7 @@ LINT_BUILDS := rtl/srdc.f:srdc_top rtl/srdc_engine.f:srdc_engine rtl/srdc_sova.f
 	rtl/srdc_seqregs.f:srdc_sequencer rtl/srdc_seqregs.f:srdc_regs
 
 .PHONY: all lint test elab mutants fxloss offset-study synth test-model test-engine test-sova test-eq \
-	test-detector test-seqregs test-timing test-top test-long clean
+	test-detector test-seqregs test-timing test-top test-long coverage clean
 
 all: lint test elab
 
@@ -58,6 +58,10 @@ elab:
 
 mutants:
 	$(PYTHON) dv/mutants/run.py
+
+# Line, branch and cover-point coverage of the RTL over every testbench
+coverage:
+	$(PYTHON) dv/coverage.py
 
 # Synthesis and pre-placement timing on ASAP7, outside CI
 SYNTH_FLOW = TERM=xterm $(MAKE) -C build/synth -f $(FLOW_HOME)/Makefile \

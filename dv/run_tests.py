@@ -40,6 +40,10 @@ CUT_STATUS = ST_TRUNCATED | (1 << 3) | ST_FLUSHED | (1 << 6) | (1 << 7)
 REG_CTRL = 0x0008
 
 SIM_TIMEOUT = 600
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0"]
+# The test-plan cover points reach into the design by hierarchical names, so they are built only
+# for coverage, where a renamed signal stops the coverage run and not the tests
+COVERAGE_FILES = ["dv/tb/srdc_tb_cover.sv"]
 
 
 def read_test_list(path, long_runs):
@@ -55,7 +59,7 @@ def read_test_list(path, long_runs):
     return tests
 
 
-def build(filelist, jobs):
+def build(filelist, jobs, coverage=False):
     obj = BUILD / "obj"
     listed = ROOT / filelist
     if not listed.exists():
@@ -68,6 +72,9 @@ def build(filelist, jobs):
         "-Irtl", "-Idv/tb", "--top-module", "srdc_tb_top", "--Mdir", str(obj),
         "-o", "srdc_tb",
     ] + sources + TB_FILES
+    if coverage:
+        command[1:1] = COVERAGE_FLAGS
+        command += COVERAGE_FILES
     log = BUILD / "build.log"
     with open(log, "w") as handle:
         result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
@@ -215,7 +222,7 @@ def run_checks(test, binary, banks_info, args):
     folder = BUILD / "tests" / f"{name}_{seed}"
     shutil.rmtree(folder, ignore_errors=True)
     folder.mkdir(parents=True)
-    layout = "mixed" if name == "throughput" else {"smoke_conv": "conv", "smoke_srtr": "srtr"}.get(name, "dual")
+    layout = "mixed" if name in ("throughput", "mode_change") else {"smoke_conv": "conv", "smoke_srtr": "srtr"}.get(name, "dual")
     tables = banks_info["tables"]
     banks = write_bank_script(folder / "banks.txt", tables, layout, rotate=False)
     write_bank_script(folder / "banks_alt.txt", tables, layout, rotate=True)
@@ -223,6 +230,8 @@ def run_checks(test, binary, banks_info, args):
                 f"+banks_alt={folder / 'banks_alt.txt'}", f"+regs={CASES / 'registers.txt'}",
                 "+verilator+error+limit+100", "+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
     plusargs += [f"+{key}={value}" for key, value in banks.items()]
+    if args.coverage:
+        plusargs.append(f"+verilator+coverage+file+{folder / 'coverage.dat'}")
 
     # Simulation with the testbench's own checks
     problems = []
@@ -273,11 +282,15 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=2)
     parser.add_argument("--filelist", default="rtl/srdc.f")
     parser.add_argument("--no-model", action="store_true", help="stop after the simulation")
-    parser.add_argument("--build-dir", help="build and run folder (default build/tb)")
+    parser.add_argument("--build-dir", help="build and run folder (default build/tb, or build/coverage/top "
+                        "with --coverage)")
+    parser.add_argument("--coverage", action="store_true", help="build with line and cover-point coverage")
     args = parser.parse_args()
+    global BUILD
     if args.build_dir:
-        global BUILD
         BUILD = pathlib.Path(args.build_dir).resolve()
+    elif args.coverage:
+        BUILD = ROOT / "build" / "coverage" / "top"
 
     tests = read_test_list(CASES / "tests.txt", args.long)
     if args.tests:
@@ -288,7 +301,7 @@ def main():
         return 1
 
     BUILD.mkdir(parents=True, exist_ok=True)
-    binary = build(args.filelist, max(args.jobs, 2))
+    binary = build(args.filelist, max(args.jobs, 2), args.coverage)
     if binary is None:
         print(f"0 passed, {len(tests)} failed")
         return 1

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Build the detector testbenches, run their tests and check them against the model."""
 
+import argparse
 import os
 import pathlib
 import subprocess
@@ -74,12 +75,16 @@ DET_TESTS = [
 ]
 
 
+COVERAGE = False
+
+
 def build(bench):
     top, sources = BENCHES[bench]
     out = BUILD / bench
     out.mkdir(parents=True, exist_ok=True)
     cmd = [
         "verilator",
+        *(["--coverage-line", "--coverage-user", "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0"] if COVERAGE else []),
         "--binary",
         "--timing",
         "--assert",
@@ -109,6 +114,8 @@ def build(bench):
 def simulate(bench, run_dir, plusargs):
     # Every run starts from random flop and memory contents
     seed = next((p.split("=")[1] for p in plusargs if p.startswith("+seed=")), "1")
+    if COVERAGE:
+        plusargs = [*plusargs, f"+verilator+coverage+file+{run_dir / 'coverage.dat'}"]
     sim = subprocess.run(
         [str(BUILD / bench / "obj" / "Vtb"), "+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs],
         cwd=ROOT,
@@ -155,8 +162,17 @@ def run_inbuf(name, plusargs):
 
 
 def main():
+    global BUILD, COVERAGE
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("tests", nargs="*", help="test names, all by default")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line and cover-point coverage in build/coverage/detector")
+    args = parser.parse_args()
+    if args.coverage:
+        COVERAGE = True
+        BUILD = ROOT / "build" / "coverage" / "detector"
     os.chdir(ROOT)
-    only = sys.argv[1:]
+    only = args.tests
     runners = [(REASM_TESTS, "reasm", run_reasm), (INBUF_TESTS, "inbuf", run_inbuf), (DET_TESTS, "det", run_det)]
     chosen = [(t, bench, runner) for tests, bench, runner in runners for t in tests if not only or t[0] in only]
     benches = {bench for _, bench, _ in chosen}

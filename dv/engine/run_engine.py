@@ -17,10 +17,14 @@ def run(command, **kwargs):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--build", default=os.path.join(ROOT, "build", "engine"))
+    parser.add_argument("--build", help="build and run folder (default build/engine, or build/coverage/engine "
+                        "with --coverage)")
     parser.add_argument("--seed", type=int, default=7)
     parser.add_argument("--cases", nargs="*")
+    parser.add_argument("--coverage", action="store_true", help="build with line and cover-point coverage")
     args = parser.parse_args()
+    if not args.build:
+        args.build = os.path.join(ROOT, "build", "coverage" if args.coverage else "", "engine")
     cases = os.path.join(args.build, "cases")
     obj = os.path.join(args.build, "obj")
 
@@ -40,6 +44,8 @@ def main():
         "--Mdir", obj, "-o", "srdc_engine_tb", "-j", "2", "-O2",
         *sources, os.path.join(HERE, "srdc_engine_tb.sv"),
     ]
+    if args.coverage:
+        build[1:1] = ["--coverage-line", "--coverage-user", "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0"]
     if run(build, stdout=subprocess.DEVNULL) != 0:
         print("testbench build failed")
         return 1
@@ -54,6 +60,8 @@ def main():
             os.remove(dump)
         sim = [os.path.join(obj, "srdc_engine_tb"), f"+stim={os.path.join(cases, name + '.stim')}",
                f"+dump={dump}", "+verilator+rand+reset+2", f"+verilator+seed+{args.seed + index + 1}"]
+        if args.coverage:
+            sim.append(f"+verilator+coverage+file+{os.path.join(args.build, name + '.dat')}")
         log = os.path.join(args.build, name + ".log")
         with open(log, "w") as f:
             code = run(sim, stdout=f, stderr=subprocess.STDOUT)

@@ -18,9 +18,13 @@ def run(command, **kwargs):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--build", default=os.path.join(ROOT, "build", "sova"))
+    parser.add_argument("--build", help="build and run folder (default build/sova, or build/coverage/sova "
+                        "with --coverage)")
     parser.add_argument("--seed", type=int, default=2026)
+    parser.add_argument("--coverage", action="store_true", help="build with line and cover-point coverage")
     args = parser.parse_args()
+    if not args.build:
+        args.build = os.path.join(ROOT, "build", "coverage" if args.coverage else "", "sova")
     cases = os.path.join(args.build, "cases")
     obj = os.path.join(args.build, "obj")
 
@@ -35,9 +39,11 @@ def main():
         "verilator", "--binary", "--assert", "--x-assign", "unique", "--x-initial", "unique",
         "-Wno-fatal", "-Wno-lint", "-Wno-style",
         "-I" + os.path.join(ROOT, "rtl"), "--top-module", "tb_srdc_sova",
-        "--Mdir", obj, "-o", "tb_srdc_sova", "-j", "4",
+        "--Mdir", obj, "-o", "tb_srdc_sova", "-j", "2",
         *sources, os.path.join(HERE, "tb_srdc_sova.sv"),
     ]
+    if args.coverage:
+        build[1:1] = ["--coverage-line", "--coverage-user", "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0"]
     if run(build, stdout=subprocess.DEVNULL) != 0:
         print("testbench build failed")
         return 1
@@ -59,6 +65,8 @@ def main():
             f"+verilator+seed+{args.seed + index + 1}",
             f"+max_stall={case['max_stall']}",
         ]
+        if args.coverage:
+            sim.append(f"+verilator+coverage+file+{os.path.join(args.build, name + '.dat')}")
         if case.get("hold_reader"):
             sim.append("+hold_reader")
         if run(sim) != 0:

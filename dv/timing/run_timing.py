@@ -29,20 +29,24 @@ TESTS = [
 ]
 
 
-def build(build_dir):
+def build(build_dir, coverage):
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
            "-Wno-style", "-O2", "-Irtl", "--top-module", "srdc_timing_tb",
            "--Mdir", str(build_dir / "obj"), "-o", "Vtb", "-j", "2"] + FILES
+    if coverage:
+        cmd[1:1] = ["--coverage-line", "--coverage-user", "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0"]
     result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
     if result.returncode != 0:
         print(result.stdout[-3000:], result.stderr[-3000:])
     return result.returncode == 0
 
 
-def run_test(build_dir, name, seed):
+def run_test(build_dir, name, seed, coverage):
     run_dir = build_dir / "run" / name
     run_dir.mkdir(parents=True, exist_ok=True)
     cmd = [str(build_dir / "obj" / "Vtb"), f"+test={name}", f"+seed={seed}", f"+dump={run_dir}"]
+    if coverage:
+        cmd.append(f"+verilator+coverage+file+{run_dir / 'coverage.dat'}")
     try:
         result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=600)
     except subprocess.TimeoutExpired:
@@ -63,18 +67,21 @@ def run_test(build_dir, name, seed):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("tests", nargs="*", help="test names, all by default")
-    parser.add_argument("--build-dir", default=str(ROOT / "build" / "frontend"))
+    parser.add_argument("--build-dir", help="build and run folder (default build/frontend, or "
+                        "build/coverage/timing with --coverage)")
+    parser.add_argument("--coverage", action="store_true", help="build with line and cover-point coverage")
     args = parser.parse_args()
-    build_dir = Path(args.build_dir).resolve()
+    default = ROOT / "build" / ("coverage/timing" if args.coverage else "frontend")
+    build_dir = Path(args.build_dir).resolve() if args.build_dir else default
     build_dir.mkdir(parents=True, exist_ok=True)
-    if not build(build_dir):
+    if not build(build_dir, args.coverage):
         print("build failed")
         return 1
     passed = failed = 0
     for name, seed in TESTS:
         if args.tests and name not in args.tests:
             continue
-        ok, note = run_test(build_dir, name, seed)
+        ok, note = run_test(build_dir, name, seed, args.coverage)
         print(f"{'PASS' if ok else 'FAIL'} {name} (seed {seed}): {note}")
         passed += ok
         failed += not ok
