@@ -84,6 +84,7 @@ package srdc_tb_pkg;
     bit send_desc = 1;
     int desc_delay = -1;  // clocks after the sector start, or -1 for as early as the queue allows
     int gate_fall_col = -1;  // data column at which the gate falls, or -1
+    int gate_fall_lead = 0;  // columns before data column 0 at which the gate falls, or 0
 
     // Filled by the plant
     int first_col;  // media column of the first preamble column
@@ -319,6 +320,8 @@ package srdc_tb_pkg;
             if (sec.start_clock < 0 && clock_pos >= real'(sec.first_col)) sec.start_clock = clock;
             if (sec.gate_fall_col >= 0 && real'(sec.data_col + sec.gate_fall_col) < fall_pos)
               fall_pos = real'(sec.data_col + sec.gate_fall_col);
+            if (sec.gate_fall_lead > 0 && real'(sec.data_col - sec.gate_fall_lead) < fall_pos)
+              fall_pos = real'(sec.data_col - sec.gate_fall_lead);
           end
           if (reads[r].rise_clock < 0 && clock_pos >= rise_pos) begin
             reads[r].rise_clock = clock;

@@ -633,6 +633,58 @@ task automatic test_throughput();
   run_reads();
 endtask
 
+// Back-to-back sectors of one read that change mode at every start
+task automatic test_mode_change();
+  read_plan read = new();
+  int modes[5] = '{ModeDual, ModeConv, ModeSrtr, ModeDual, ModeSrtr};
+  checker_setup();
+  foreach (modes[i]) read.sectors.push_back(new_sector(modes[i], 1500));
+  mark_last(read);
+  reads.push_back(read);
+  run_reads();
+endtask
+
+// Ready held low over a read of short sectors, so that all eight slots stay live and the later
+// sectors find none. A shadow write with a swap pending must then be refused.
+task automatic test_slots_full();
+  read_plan read;
+  int lengths[$];
+  bit error;
+  packet_check.check_latency = 0;
+  checker_setup();
+  repeat (12) lengths.push_back(717);
+  read = new_read(ModeDual, lengths);
+  sink.hold_low = 1;
+  play_reads();
+  fork
+    follow_rates();
+  join_none
+  wait_play_clock(read.sectors[$].end_clock + 200);
+  sink.hold_low = 0;
+  drain();
+
+  request_swap();
+  apb.write(BankBase, 0, error);
+  if (!error) begin
+    $error("shadow write with a swap pending was not refused");
+    errors++;
+  end
+endtask
+
+// Gate falls in the preamble, so the sector closes with no columns, and then at the first data
+// column, which still lets the columns already in the pipeline through
+task automatic test_gate_fall_early();
+  read_plan read;
+  checker_setup();
+  read = new_read(ModeDual, '{1500, 1500});
+  read.sectors[0].gate_fall_lead = 40;
+  void'(new_read(ModeDual, '{1500}));
+  read = new_read(ModeDual, '{1500, 1500});
+  read.sectors[0].gate_fall_col = 0;
+  void'(new_read(ModeDual, '{1500}));
+  run_reads();
+endtask
+
 task automatic run_test();
   void'($value$plusargs("bank=%d", default_bank));
   mode_bank = '{default_bank, default_bank, default_bank};
@@ -675,6 +727,9 @@ task automatic run_test();
     "dp_reset": test_dp_reset();
     "dp_reset_late": test_dp_reset_late();
     "throughput": test_throughput();
+    "mode_change": test_mode_change();
+    "slots_full": test_slots_full();
+    "gate_fall_early": test_gate_fall_early();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
 endtask
