@@ -73,7 +73,9 @@ def run_bench(name, jobs, requested):
         result = subprocess.run(command, cwd=ROOT, env={**os.environ, **env}, stdout=handle,
                                 stderr=subprocess.STDOUT)
     seconds = time.monotonic() - start
-    state = "passed" if result.returncode == 0 else f"FAILED (exit {result.returncode}, see {log.relative_to(ROOT)})"
+    state = "passed"
+    if result.returncode != 0:
+        state = f"FAILED (exit {result.returncode}, see {log.relative_to(ROOT)})"
     print(f"{name}: tests {state}, {seconds:.0f} s", flush=True)
     return result.returncode == 0
 
@@ -311,7 +313,8 @@ def main():
     print(f"design cover points: {len(design) - len(design_missed)} of {len(design)} hit")
     for label in design_missed:
         print(f"  not hit: {label}")
-    checks[f"test-plan cover points: {len(plan) - len(missed)} of {len(plan)} hit"] = bool(plan) and not missed
+    label = f"test-plan cover points: {len(plan) - len(missed)} of {len(plan)} hit"
+    checks[label] = bool(plan) and not missed
 
     for failure in failures:
         print(f"FAIL {failure}")
