@@ -2,6 +2,7 @@
 
 bit apb_error;
 int refused_writes;
+logic [31:0] fe_loop_setting = FeLoopValue;
 localparam int ShadowWaitLimit = 20000;
 
 // ADC samples per recovered sample, LSB 2^-22
@@ -20,7 +21,7 @@ endfunction
 
 task automatic setup_registers();
   sector_plan first = reads[0].sectors[0];
-  logic [31:0] fe_loop = FeLoopValue;
+  logic [31:0] fe_loop = fe_loop_setting;
   void'($value$plusargs("fe_loop=%h", fe_loop));
   apb.write_ok(RegFeLoop, fe_loop);
   apb.write_ok(RegFeNco, nco_step(first));

@@ -685,6 +685,15 @@ task automatic test_gate_fall_early();
   run_reads();
 endtask
 
+// Gain loop running with a slow gain, where every other test holds it at exactly 1
+task automatic test_gain_loop();
+  checker_setup();
+  fe_loop_setting = {FeLoopValue[31:8], 4'd12, FeLoopValue[3:0]};
+  void'(new_read(ModeDual, '{3000}));
+  void'(new_read(ModeDual, '{2000, 2000}));
+  run_reads();
+endtask
+
 task automatic run_test();
   void'($value$plusargs("bank=%d", default_bank));
   mode_bank = '{default_bank, default_bank, default_bank};
@@ -730,6 +739,7 @@ task automatic run_test();
     "mode_change": test_mode_change();
     "slots_full": test_slots_full();
     "gate_fall_early": test_gate_fall_early();
+    "gain_loop": test_gain_loop();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
 endtask
