@@ -9,8 +9,8 @@ LINT_BUILDS := rtl/srdc.f:srdc_top rtl/srdc_engine.f:srdc_engine rtl/srdc_sova.f
 	rtl/srdc_eq2d.f:srdc_eq2d rtl/srdc_detector.f:srdc_detector rtl/srdc_frontend.f:srdc_frontend \
 	rtl/srdc_seqregs.f:srdc_sequencer rtl/srdc_seqregs.f:srdc_regs
 
-.PHONY: all lint test elab mutants formal fxloss offset-study lms-study synth test-model test-engine test-sova test-eq \
-	test-detector test-seqregs test-timing test-top test-long clean
+.PHONY: all lint test elab mutants formal coverage fxloss offset-study lms-study synth test-model test-engine \
+	test-sova test-eq test-detector test-seqregs test-timing test-top test-long clean
 
 all: lint test elab
 
@@ -61,6 +61,10 @@ mutants:
 
 formal:
 	$(PYTHON) dv/formal/run.py
+
+# Line, branch and cover-point coverage of the RTL over every testbench
+coverage:
+	$(PYTHON) dv/coverage.py
 
 # Synthesis and pre-placement timing on ASAP7, outside CI
 SYNTH_FLOW = TERM=xterm $(MAKE) -C build/synth -f $(FLOW_HOME)/Makefile \
