@@ -1068,6 +1068,10 @@ mark and unity gain.
      - 2:0
      - ``llr_shift``
      - 4
+   * -
+     - 8
+     - ``lms_en``
+     - 1
 
 Tables and swaps
 ~~~~~~~~~~~~~~~~
@@ -1964,7 +1968,8 @@ LMS
 With ``lms_en`` set in the descriptor, sign-sign LMS adapts a working copy of
 the equalizer coefficients toward the segment's target. The bank and target of
 a segment stay fixed for the whole stream, and only the coefficients move,
-once per beat. With ``lms_en`` clear every column uses the table entry.
+once per beat. LMS runs only when ``DET.LMS_EN`` is set as well, and with either
+clear every column uses the table entry.
 
 Each coefficient has a 16-bit accumulator ``w[t][l][k]``, and the equalizer
 uses its top 10 bits, ``c[t][l][k] = floor(w[t][l][k] / 64)``. Loading the
@@ -1997,8 +2002,8 @@ two previous decisions of the stream:
    e_t[n] = z_t - h0*At[n]
 
 In conventional mode the track 1 decisions are 0 and track 1 has no error.
-Beat ``r`` with columns ``m`` to ``m + 3`` gives an update when ``lms_en`` is
-set, its columns are body columns of the segment, and none of the columns
+Beat ``r`` with columns ``m`` to ``m + 3`` gives an update when LMS runs for
+the sector (``lms_en`` and ``DET.LMS_EN`` both set), its columns are body columns of the segment, and none of the columns
 ``m - 8`` to ``m + 11`` is erased (columns at or past ``L`` count as not
 erased). The update is
 

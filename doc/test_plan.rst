@@ -171,7 +171,9 @@ that a segment stream keeps one bank.
    * - ``lms``
      - One read of four sectors with ``lms_en`` set, dual-reader, SRTR,
        conventional and dual-reader again, the dual-reader head 0.3 nm off
-       the bank's bin, bit-exact, with the bit-error limit.
+       the bank's bin, bit-exact, with the bit-error limit. Seed 29 runs
+       the same read with ``DET.LMS_EN`` clear, where the model expects the
+       table coefficients throughout.
    * - ``slip``
      - Three dual-reader sectors with a 0.55-column phase jump in the middle
        one. Reads the status records and expects at least one loop slip in

@@ -68,7 +68,7 @@ module srdc_eq_lms
   assign body = shift_hdr.first ? (32'(stream_beat) < BodyBeats) :
       (32'(stream_beat) >= WarmBeats && 32'(stream_beat) < WarmBeats + BodyBeats);
   assign num = restart ? '0 : num_q + 1'b1;
-  assign lms_en = ctx_i[shift_hdr.slot].desc.lms_en;
+  assign lms_en = ctx_i[shift_hdr.slot].desc.lms_en && ctx_i[shift_hdr.slot].det.lms_en;
   assign apply = shift_beat && !restart && slot_valid_q[num];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

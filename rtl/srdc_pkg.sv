@@ -140,7 +140,10 @@ package srdc_pkg;
     logic [7:0] slip_len;
   } fe_cfg_t;
 
-  typedef struct packed {logic [LlrShiftW-1:0] llr_shift;} det_cfg_t;
+  typedef struct packed {
+    logic lms_en;
+    logic [LlrShiftW-1:0] llr_shift;
+  } det_cfg_t;
 
   // Everything a sector's units look up by slot
   typedef struct packed {

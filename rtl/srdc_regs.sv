@@ -162,7 +162,7 @@ module srdc_regs
       RegFeSyncWin: reg_rdata = {fe_q.sync_win_len, fe_q.sync_win_start};
       RegFeSyncTol: reg_rdata = {16'd0, fe_q.r1_phase, 4'd0, fe_q.sync_tol};
       RegFeSlip: reg_rdata = {16'd0, fe_q.slip_len, fe_q.slip_thresh};
-      RegDet: reg_rdata = {29'd0, det_q.llr_shift};
+      RegDet: reg_rdata = {23'd0, det_q.lms_en, 5'd0, det_q.llr_shift};
       default: reg_hit = 1'b0;
     endcase
   end
@@ -280,7 +280,10 @@ module srdc_regs
           fe_d.slip_thresh = pwdata_i[7:0];
           fe_d.slip_len = pwdata_i[15:8];
         end
-        RegDet: det_d.llr_shift = pwdata_i[LlrShiftW-1:0];
+        RegDet: begin
+          det_d.llr_shift = pwdata_i[LlrShiftW-1:0];
+          det_d.lms_en = pwdata_i[8];
+        end
         default: ;
       endcase
     end

@@ -141,7 +141,7 @@ package srdc_regs_pkg;
       slip_len: 8'd16
   };
 
-  localparam det_cfg_t DetCfgReset = '{llr_shift: 3'd4};
+  localparam det_cfg_t DetCfgReset = '{lms_en: 1'b1, llr_shift: 3'd4};
 
   // Status FIFO word w of a record, with the valid flag in word 0
   function automatic logic [ApbDataW-1:0] stat_word(stat_rec_t rec, logic valid, logic [2:0] word);

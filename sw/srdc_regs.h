@@ -166,6 +166,7 @@
 /* DET */
 #define SRDC_DET_LLR_SHIFT_SHIFT  0u
 #define SRDC_DET_LLR_SHIFT_MASK   0x00000007u
+#define SRDC_DET_LMS_EN           0x00000100u
 
 /* Reset values of the configuration registers */
 #define SRDC_FE_LOOP_RESET      0x00004086u
@@ -177,7 +178,7 @@
 #define SRDC_FE_SYNC_WIN_RESET  0x01000040u
 #define SRDC_FE_SYNC_TOL_RESET  0x00000002u
 #define SRDC_FE_SLIP_RESET      0x00001040u
-#define SRDC_DET_RESET          0x00000004u
+#define SRDC_DET_RESET          0x00000104u
 
 /* Bank entry words */
 #define SRDC_BANK_COEF_WORDS     24u

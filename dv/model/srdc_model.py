@@ -1049,12 +1049,12 @@ REG_FE = {
     0x0118: (("sync_win_start", 0, 16), ("sync_win_len", 16, 16)),
     0x011C: (("sync_tol", 0, 4), ("r1_phase", 8, 8)),
     0x0120: (("slip_thresh", 0, 8), ("slip_len", 8, 8)),
-    0x0140: (("llr_shift", 0, 3),),
+    0x0140: (("llr_shift", 0, 3), ("lms_enable", 8, 1)),
 }
 BANK_BASE = 0x1000
 BANK_END = 0x1800
 THR_BASE = 0x3000
-DET_RESET = {"llr_shift": 4}
+DET_RESET = {"llr_shift": 4, "lms_enable": 1}
 # The flush waits for the output port, which the model does not see, so it refuses a read that
 # starts this soon after a datapath reset
 FLUSH_GUARD = 2000
@@ -1300,7 +1300,7 @@ def sector_packet(sector, estimate=None):
             raise ValueError(f"sector {desc['tag']}: bank entry {entry} of its table copy was never written")
         banks[entry] = decode_entry(sector["tables"][entry])
     cfg = sector["cfg"]
-    out = detect_sector(fe["x0"], fe["x1"], fe["erase"], length, mode, banks, seg_banks, cfg["sync_pattern"], cfg["llr_shift"], bool(desc["lms_en"]))
+    out = detect_sector(fe["x0"], fe["x1"], fe["erase"], length, mode, banks, seg_banks, cfg["sync_pattern"], cfg["llr_shift"], bool(desc["lms_en"] and cfg["lms_enable"]))
     return packetize(out, desc["tag"], fe["status"], conv)
 
 

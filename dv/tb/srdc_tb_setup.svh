@@ -23,13 +23,15 @@ endfunction
 task automatic setup_registers();
   sector_plan first = reads[0].sectors[0];
   logic [31:0] fe_loop = fe_loop_setting;
+  int det_lms = 1;
   void'($value$plusargs("fe_loop=%h", fe_loop));
   apb.write_ok(RegFeLoop, fe_loop);
   apb.write_ok(RegFeNco, nco_step(first));
   apb.write_ok(RegFeAcq, {16'(preamble_len), 16'(AcqLen)});
   apb.write_ok(RegFeSync, {16'hffff, SyncPattern});
   apb.write_ok(RegFeSyncWin, sync_window(first));
-  apb.write_ok(RegDet, 32'(LlrShift));
+  void'($value$plusargs("det_lms=%d", det_lms));
+  apb.write_ok(RegDet, 32'(LlrShift) | (32'(det_lms & 1) << 8));
   load_shadow(bank_script);
   load_thresholds();
   request_swap();
