@@ -36,6 +36,88 @@ Farrow filter. It finds the sync mark, then assembles columns into beats of
 four columns numbered from the sector's first data column. The exact
 arithmetic is in the interface specification.
 
+Interpolation error floor
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In dual-reader mode the whole chain levels off near 1% bit errors
+(``make fxloss``), and we looked for the cause in the float model with
+``python3 dv/model/interp_study.py``. At 2.0 G columns per second the ADC
+takes 1.2 samples per column, and the plant has no low-pass filter ahead of
+the converter. The readback still carries energy above the converter's
+Nyquist frequency of 0.6 cycles per column, and that energy folds into the
+band. No interpolator on these samples can remove it. The best fixed 12-tap
+filter at a fraction of one half still leaves an error power of 19.1 LSB²,
+while the ADC noise power at 23 dB is 11.5 LSB². The Catmull-Rom
+interpolator (40.5 LSB²) and bank tables designed on centred samples add
+to this.
+
+The study compares the following cases on the same plant. The noiseless
+runs use 16,384 columns of two tracks. The whole-chain runs use two sectors
+of 16,384 columns at +0.1% frequency offset with the float front end,
+equalizer and detector. "ls6" is a cubic Farrow interpolator on
+``z[m-2]`` to ``z[m+3]`` with coefficients fitted by least squares to the
+noiseless plant, and "retrained" means dual-reader tables designed by
+``design_tables.py`` on noisy ADC samples interpolated to the column centres.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Samples into the equalizer
+     - Noiseless errors in 32,768 bits
+     - Interpolation error power
+     - BER at 21 dB
+     - BER at 23 dB
+     - BER at 30 dB
+   * - Catmull-Rom, shipped tables
+     - 188
+     - 40.5 LSB²
+     - 1.47e-2
+     - 1.26e-2
+     - 1.06e-2
+   * - Catmull-Rom, retrained tables
+     - 43
+     - 40.5 LSB²
+     - 8.50e-3
+     - 6.82e-3
+     - 4.82e-3
+   * - ls6, shipped tables
+     - 38
+     - 11.8 LSB²
+     - 8.40e-3
+     - 6.63e-3
+     - 4.64e-3
+   * - ls6, retrained tables
+     - 28
+     - 11.8 LSB²
+     - 7.66e-3
+     - 6.16e-3
+     - 3.88e-3
+   * - Plant at the recovered instants
+     - 2 (column centres)
+     - 0
+     - 2.73e-3
+     - 1.35e-3
+     - 5.71e-4
+
+The last row runs the loop on the Catmull-Rom samples as usual but gives
+the equalizer the plant evaluated exactly at the recovered instants, plus ADC
+noise. It shows what the timing loop alone costs. There is no static phase
+offset. The recovered instants of both readers sit within 0.1 nm of the
+column centres on average (``r1_phase`` is 0 in dual-reader mode), and they
+scatter by about 0.55 nm, or 3.8% of a bit. That scatter matters because the
+detector is sensitive to phase. Without noise, moving every sample by 0.75 nm
+already gives 10 errors in 32,768 bits and by 1.5 nm gives 50.
+
+A better interpolator and retrained tables together cut the 30 dB error rate
+from 1.06e-2 to 3.9e-3, which is still far from 1e-3, so we built neither.
+The interpolator pays off only once the readback is band-limited. Behind a
+fifth-order Butterworth low-pass at 0.5 cycles per column, the error power
+of ls6 falls from 12.0 to 2.5 LSB² (Catmull-Rom from 40.8 to 15.7), and at
+0.45 cycles per column to 1.3 LSB². Such a filter also changes the channel
+the tables and the Mueller-Muller loop see, and we have not studied that. The
+loop's phase scatter must shrink as well before the whole chain can reach
+1e-3 near 22.6 dB.
+
 The loop integrator is not cleared between the sectors of a read. The
 preamble left after a sector starts is too short to learn a 0.1% frequency
 offset behind the 12-clock loop delay, and in conventional mode the detector

@@ -268,8 +268,11 @@ be widened. A noiseless run, also printed by ``make fxloss``,
 shows where the floor comes from: the float equalizer and detector make no
 error on samples taken at the column centres, but 99 errors in 16,384 bits
 (0.6%) on cubic interpolation from the 1.2 samples per column of
-dual-reader mode at 2.0 G columns per second. The bank tables are designed
-on centred samples. ``make fxloss`` exits 1 until the whole chain reaches
+dual-reader mode at 2.0 G columns per second. The design notes (interpolation
+error floor) trace it to aliasing at 1.2 samples per column, to the tables
+and to the loop's phase jitter, as measured by
+``python3 dv/model/interp_study.py`` (about three minutes).
+``make fxloss`` exits 1 until the whole chain reaches
 1e-3. It takes about five minutes.
 
 Planned cases
