@@ -267,7 +267,8 @@ def main(argv=None):
 
     # Whole chain
     print(f"float whole chain, {args.sectors} sectors of {args.columns} columns, {FREQ_OFFSET:+.1%} offset")
-    cases = [("catmull-rom", CATMULL_ROM, shipped, False), ("catmull-rom, retrained tables", CATMULL_ROM, retrained["catmull-rom"], False),
+    cases = [("catmull-rom", CATMULL_ROM, shipped, False),
+             ("catmull-rom, retrained tables", CATMULL_ROM, retrained["catmull-rom"], False),
              ("ls6", six, shipped, False), ("ls6, retrained tables", six, retrained["ls6"], False),
              ("ideal samples at the recovered instants", CATMULL_ROM, shipped, True)]
     for name, rows, entries, ideal in cases:
