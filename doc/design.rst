@@ -110,6 +110,10 @@ already gives 10 errors in 32,768 bits and by 1.5 nm gives 50.
 
 A better interpolator and retrained tables together cut the 30 dB error rate
 from 1.06e-2 to 3.9e-3, which is still far from 1e-3, so we built neither.
+Retrained tables also cost on column-synchronous samples, where the
+fixed-point loss is measured. At 23 dB the float BER there rises from
+1.03e-3 with the shipped tables to 3.10e-3 with tables designed on
+Catmull-Rom samples, and to 1.35e-3 with tables designed on ls6 samples.
 The interpolator pays off only once the readback is band-limited. Behind a
 fifth-order Butterworth low-pass at 0.5 cycles per column, the error power
 of ls6 falls from 12.0 to 2.5 LSB² (Catmull-Rom from 40.8 to 15.7), and at

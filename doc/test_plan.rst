@@ -271,7 +271,7 @@ error on samples taken at the column centres, but 99 errors in 16,384 bits
 dual-reader mode at 2.0 G columns per second. The design notes (interpolation
 error floor) trace it to aliasing at 1.2 samples per column, to the tables
 and to the loop's phase jitter, as measured by
-``python3 dv/model/interp_study.py`` (about three minutes).
+``python3 dv/model/interp_study.py`` (about three and a half minutes).
 ``make fxloss`` exits 1 until the whole chain reaches
 1e-3. It takes about five minutes.
 

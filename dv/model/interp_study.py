@@ -175,6 +175,21 @@ def noiseless(rows, entries, columns=16384, seed=11, shift_nm=0.0):
     return int((hard != data.T).sum()), data.size, power
 
 
+def synchronous(entries, snr, sectors=4, columns=16384):
+    """Float BER on column-synchronous samples, as in the first comparison of
+    make fxloss, leaving out the first 16 columns of each sector."""
+    errors = bits = 0
+    for sector in range(sectors):
+        rng = np.random.default_rng(1000 * sector + int(10 * snr))
+        data = rng.integers(0, 2, (2, columns))
+        islands = plant.media(columns, MODE, rng, data)
+        x0, x1 = (np.concatenate([np.zeros(model.EQ_HIST), lane]) for lane in plant.lanes(islands, MODE, 0.0, snr, rng))
+        hard = detect(x0, x1, np.zeros(columns + model.EQ_HIST, dtype=bool), entries, columns)
+        errors += int((hard[16:] != data.T[16:]).sum())
+        bits += 2 * (columns - 16)
+    return errors / bits
+
+
 def chain_sector(snr, columns, seed):
     """plant.chain_sector that also returns the media."""
     rng = np.random.default_rng(seed)
@@ -258,6 +273,11 @@ def main(argv=None):
         print(f"  {name}: {errors}, {power:.1f}", flush=True)
     for mu in (0.25, 0.5):
         print(f"  best 12-tap fixed filter at mu = {mu}: error power {alias_bound(mu):.1f}")
+
+    print("column-synchronous samples at 23 dB, float BER")
+    for name, entries in (("shipped tables", shipped), ("catmull-rom retrained", retrained["catmull-rom"]),
+                          ("ls6 retrained", retrained["ls6"])):
+        print(f"  {name}: {synchronous(entries, 23.0):.2e}", flush=True)
 
     print("interpolation error power (LSB^2) behind a fifth-order Butterworth low-pass")
     for cutoff in (None, 0.5, 0.45):
