@@ -144,3 +144,14 @@ Memories
      - 1
      - 1,024 x 32
      - ``srdc_ram_1p``
+
+Simulation and lint use the flop array of each wrapper. Synthesis defines
+``SRDC_ASAP7_MACROS``, and a wrapper of more than 4,096 bits is then tiled from
+ASAP7 macros, single-port ``fakeram7`` behind ``srdc_ram_1p`` and one-read
+one-write ``fakeregfile`` behind ``srdc_ram_1r1w``. The macro sizes, their
+placed cost and the choice of the cheapest tiling are in ``srdc_ram_pkg``,
+which both wrappers import. Elaborating ``srdc_top`` this way in Yosys gives
+16 ``fakeram7_64x256`` tiles for the survivor banks, four ``fakeram7_256x32``
+for the bank table, and 39 ``fakeregfile_128x64`` for the engine input
+buffers (24), the engine output buffers (8), the output FIFO (6) and the
+equalizer's elastic buffer (1).

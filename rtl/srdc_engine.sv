@@ -263,6 +263,8 @@ module srdc_engine
   `SRDC_ASSERT_KNOWN(ColValidKnown, col_valid_i, clk_i, rst_ni)
   `SRDC_ASSERT(ColHeldUntilTaken, col_valid_i && !col_ready_o && !flush_i |=> col_valid_i, clk_i,
                rst_ni)
+  `SRDC_ASSERT(ColStableUntilTaken, col_valid_i && !col_ready_o && !flush_i |=> $stable
+                                    ({col_i, col_sos_i, col_eos_i}), clk_i, rst_ni)
   `SRDC_ASSERT(SegmentOpensWithSos, take && !in_seg_q |-> col_sos_i, clk_i, rst_ni)
   `SRDC_ASSERT(NoSosInsideSegment, take && in_seg_q |-> !col_sos_i, clk_i, rst_ni)
   `SRDC_ASSERT(StartOnSlotBoundary, start |-> slot_pos_q == '0, clk_i, rst_ni)

@@ -247,7 +247,14 @@ module srdc_engine_acs
     if (acs_valid_i) begin
       cand_q   <= cand_d;
       better_q <= better_d;
-      conv_q   <= acs_conv_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      conv_q <= 1'b0;
+    end else if (acs_valid_i) begin
+      conv_q <= acs_conv_i;
     end
   end
 

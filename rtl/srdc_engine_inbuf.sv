@@ -3,7 +3,8 @@
 // it holds. A beat that finds the buffer full, and every later beat of its
 // segment, is not written. We count those beats instead and write them as
 // erased columns once space frees, so the engine still sees every segment at
-// its full length and nothing unread is ever overwritten.
+// its full length and nothing unread is ever overwritten. To keep the order,
+// segments that arrive while beats are still owed are counted the same way.
 module srdc_engine_inbuf
   import srdc_pkg::*;
 #(
@@ -42,6 +43,8 @@ module srdc_engine_inbuf
 
   localparam int unsigned WordW = 1 + 1 + NcolW + ColsPerBeat * $bits(eq_col_t);
   localparam int unsigned PrefetchDepth = 2;
+  localparam int unsigned PrefetchCountW = $clog2(PrefetchDepth + 1);
+  localparam int unsigned ColIdxW = $clog2(ColsPerBeat);
   localparam int unsigned FragDepth = HdrDepth + 1;
 
   typedef struct packed {
@@ -61,15 +64,27 @@ module srdc_engine_inbuf
   localparam eq_col_t ErasedCol = '{y1: '0, y0: '0, erase: 1'b1};
 
   // Write side
-  logic [AddrW-1:0] wr_ptr_q, rd_ptr_q;
+  logic [AddrW-1:0] wr_ptr_q;
+  logic [AddrW-1:0] rd_ptr_q;
   logic [FillW-1:0] fill_q;
-  logic has_room, in_debt, direct_write, owed_write, ram_we, ram_re;
-  word_t ram_wdata, ram_rdata;
+  logic has_room;
+  logic in_debt;
+  logic direct_write;
+  logic owed_write;
+  logic ram_we;
+  logic ram_re;
+  word_t ram_wdata;
+  word_t ram_rdata;
 
-  logic open_active_q, open_sos_q;
+  logic open_active_q;
+  logic open_sos_q;
   logic [FragBeatsW-1:0] open_beats_q;
-  logic frag_push, frag_pop, frag_empty, frag_full;
-  frag_t frag_in, frag_head;
+  logic frag_push;
+  logic frag_pop;
+  logic frag_empty;
+  logic frag_full;
+  frag_t frag_in;
+  frag_t frag_head;
   logic [FragBeatsW-1:0] owed_idx_q;
   logic owed_last;
 
@@ -150,8 +165,10 @@ module srdc_engine_inbuf
 
   // Circular buffer
   logic inflight_q;
-  logic pf_push, pf_pop, pf_empty;
-  logic [$clog2(PrefetchDepth+1)-1:0] pf_count;
+  logic pf_push;
+  logic pf_pop;
+  logic pf_empty;
+  logic [PrefetchCountW-1:0] pf_count;
   word_t pf_head;
 
   assign ram_we = direct_write || owed_write;
@@ -221,8 +238,9 @@ module srdc_engine_inbuf
   );
 
   // One column per clock to the engine
-  logic [1:0] col_idx_q;
-  logic take, word_done;
+  logic [ColIdxW-1:0] col_idx_q;
+  logic take;
+  logic word_done;
 
   assign col_valid_o = !pf_empty;
   assign col_o       = pf_head.col[col_idx_q];

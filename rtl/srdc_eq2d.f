@@ -1,4 +1,5 @@
 rtl/srdc_pkg.sv
+rtl/srdc_ram_pkg.sv
 rtl/srdc_eq_pkg.sv
 rtl/srdc_ram_1r1w.sv
 rtl/srdc_fifo.sv

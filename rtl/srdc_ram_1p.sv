@@ -15,42 +15,12 @@ module srdc_ram_1p #(
   `include "srdc_assert.svh"
 
 `ifdef SRDC_ASAP7_MACROS
-  // ASAP7 fakeram7 sizes. A tile costs its outline grown by the 2 um placement
-  // halo plus a 10 um pin channel on its left edge (in 0.01 um2), which keeps
-  // narrow macros from winning with many small tiles.
-  localparam int unsigned MaxFlopBits = 4096;
-  localparam int unsigned NumMacros = 9;
-  localparam int unsigned MacroDepth[NumMacros] = '{64, 64, 64, 64, 128, 256, 256, 256, 2048};
-  localparam int unsigned MacroWidth[NumMacros] = '{21, 25, 28, 256, 64, 32, 34, 256, 39};
-  localparam int unsigned MacroCost[NumMacros] = '{
-      29655,
-      27110,
-      28630,
-      240030,
-      78643,
-      102856,
-      105478,
-      415800,
-      585670
-  };
+  import srdc_ram_pkg::*;
 
-  function automatic int unsigned cheapest_tiling();
-    int unsigned best = 0;
-    int unsigned best_cost = '1;
-    for (int unsigned m = 0; m < NumMacros; m++) begin
-      int unsigned rows = (Depth + MacroDepth[m] - 1) / MacroDepth[m];
-      int unsigned cols = (Width + MacroWidth[m] - 1) / MacroWidth[m];
-      if (rows * cols * MacroCost[m] < best_cost) begin
-        best = m;
-        best_cost = rows * cols * MacroCost[m];
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned Macro = cheapest_tiling();
-  localparam int unsigned TileDepth = MacroDepth[Macro];
-  localparam int unsigned TileWidth = MacroWidth[Macro];
+  localparam tiling_t Tiling = cheapest_tiling(MacroRam, Depth, Width);
+  localparam int unsigned Macro = Tiling.index;
+  localparam int unsigned TileDepth = Tiling.depth;
+  localparam int unsigned TileWidth = Tiling.width;
   localparam int unsigned TileAddrW = $clog2(TileDepth);
   localparam int unsigned Rows = (Depth + TileDepth - 1) / TileDepth;
   localparam int unsigned Cols = (Width + TileWidth - 1) / TileWidth;
@@ -221,6 +191,9 @@ module srdc_ram_1p #(
   end
 `endif
 
+  // An unknown enable or address would corrupt the array without a trace
+  `SRDC_ASSERT_KNOWN(ReqKnown, req_i, clk_i, rst_ni)
+  `SRDC_ASSERT(AccessKnown, req_i |-> !$isunknown({we_i, addr_i}), clk_i, rst_ni)
   `SRDC_ASSERT(AddrInRange, req_i |-> (32'(addr_i) < Depth), clk_i, rst_ni)
 
 endmodule

@@ -16,31 +16,12 @@ module srdc_ram_1r1w #(
   `include "srdc_assert.svh"
 
 `ifdef SRDC_ASAP7_MACROS
-  // ASAP7 fakeregfile sizes. A tile costs its outline grown by the 2 um
-  // placement halo plus a 10 um pin channel on its left edge (in 0.01 um2).
-  localparam int unsigned MaxFlopBits = 4096;
-  localparam int unsigned NumMacros = 3;
-  localparam int unsigned MacroDepth[NumMacros] = '{32, 64, 128};
-  localparam int unsigned MacroWidth[NumMacros] = '{46, 64, 64};
-  localparam int unsigned MacroCost[NumMacros] = '{41766, 71552, 84074};
+  import srdc_ram_pkg::*;
 
-  function automatic int unsigned cheapest_tiling();
-    int unsigned best = 0;
-    int unsigned best_cost = '1;
-    for (int unsigned m = 0; m < NumMacros; m++) begin
-      int unsigned rows = (Depth + MacroDepth[m] - 1) / MacroDepth[m];
-      int unsigned cols = (Width + MacroWidth[m] - 1) / MacroWidth[m];
-      if (rows * cols * MacroCost[m] < best_cost) begin
-        best = m;
-        best_cost = rows * cols * MacroCost[m];
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned Macro = cheapest_tiling();
-  localparam int unsigned TileDepth = MacroDepth[Macro];
-  localparam int unsigned TileWidth = MacroWidth[Macro];
+  localparam tiling_t Tiling = cheapest_tiling(MacroRegfile, Depth, Width);
+  localparam int unsigned Macro = Tiling.index;
+  localparam int unsigned TileDepth = Tiling.depth;
+  localparam int unsigned TileWidth = Tiling.width;
   localparam int unsigned TileAddrW = $clog2(TileDepth);
   localparam int unsigned Rows = (Depth + TileDepth - 1) / TileDepth;
   localparam int unsigned Cols = (Width + TileWidth - 1) / TileWidth;
@@ -165,6 +146,12 @@ module srdc_ram_1r1w #(
     end
   end
 `endif
+
+  // An unknown enable or address would corrupt the array without a trace
+  `SRDC_ASSERT_KNOWN(WriteEnableKnown, we_i, clk_i, rst_ni)
+  `SRDC_ASSERT_KNOWN(ReadEnableKnown, re_i, clk_i, rst_ni)
+  `SRDC_ASSERT(WriteAddrKnown, we_i |-> !$isunknown(waddr_i), clk_i, rst_ni)
+  `SRDC_ASSERT(ReadAddrKnown, re_i |-> !$isunknown(raddr_i), clk_i, rst_ni)
 
   // The register-file macros leave a read of the word being written undefined
   `SRDC_ASSERT(NoReadOfWrittenWord, (we_i && re_i) |-> (waddr_i != raddr_i), clk_i, rst_ni)

@@ -1,4 +1,5 @@
 rtl/srdc_pkg.sv
+rtl/srdc_ram_pkg.sv
 rtl/srdc_regs_pkg.sv
 rtl/srdc_ram_1p.sv
 rtl/srdc_fifo.sv

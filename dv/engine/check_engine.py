@@ -135,7 +135,7 @@ def check(case_json, dump_path):
 
     for tag, seg in enumerate(segs):
         n = len(seg["y0"])
-        taken = seg["abort_at"] if seg["abort"] else n
+        taken = min(seg["abort_at"], n) if seg["abort"] else n
         takes = dump.takes[take_at:take_at + taken]
         take_at += taken
         if len(takes) != taken:

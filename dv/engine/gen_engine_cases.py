@@ -177,6 +177,20 @@ def case_abort(rng):
     return segs, {}
 
 
+# Flush or reset after the last column, while its steps are still in the
+# pipeline (abort_at past the end counts idle clocks after it)
+def case_tail_abort(rng):
+    segs = [
+        segment(rng, 100, sigma=6.0, abort=1, abort_at=100),
+        segment(rng, 64, sigma=6.0, first=True, abort=2, abort_at=64 + 7),
+        segment(rng, 200, sigma=6.0, abort=1, abort_at=200 + 9),
+        segment(rng, 128, sigma=6.0, conv=True, abort=2, abort_at=128 + 40),
+        segment(rng, 1, sigma=6.0, first=True, abort=1, abort_at=1),
+        segment(rng, 300, sigma=6.0),
+    ]
+    return segs, {}
+
+
 CASES = {
     "random": case_random,
     "erasure": case_erasure,
@@ -187,6 +201,7 @@ CASES = {
     "gaps": case_gaps,
     "stress": case_stress,
     "abort": case_abort,
+    "tail_abort": case_tail_abort,
 }
 
 

@@ -232,6 +232,10 @@ module srdc_engine_tb;
         hdr       = (k == 0) ? make_header() : 'x;
         wait_taken();
       end
+      if (seg_abort != 0 && seg_abort_at >= seg_cols) begin
+        idle_clocks(seg_abort_at - seg_cols);
+        abort_segment(seg_abort);
+      end
       col_valid = 1'b0;
       col_sos   = 1'b0;
       col_eos   = 1'b0;
