@@ -24,7 +24,8 @@ Unit testbenches
        every initial state, conventional segments that wrap the metrics many
        times, short segments (1, 10, 63, 64, 65), back-to-back segments at one
        column per clock, mid-segment gaps, saturating residuals, flush and
-       reset mid-segment. Every state's survivor, runner-up and metric
+       reset mid-segment, and flush and reset after a segment's last column
+       while its steps are still in the pipeline (``tail_abort``). Every state's survivor, runner-up and metric
        difference is compared with the model on every step.
    * - Soft output
      - ``make test-sova``

@@ -238,7 +238,8 @@ module srdc_engine
   assign stp_erase_o = ctl_q[StageOut].erase;
   assign stp_hdr_o   = hdr_q;
 
-  // Slot position seen at the output
+`ifndef SYNTHESIS
+  // Slot position seen at the output, for the checks only
   logic [SlotPosW-1:0] out_pos_q;
   logic                out_in_seg_q;
 
@@ -258,6 +259,7 @@ module srdc_engine
       end
     end
   end
+`endif
 
   // Column handshake
   `SRDC_ASSERT_KNOWN(ColValidKnown, col_valid_i, clk_i, rst_ni)
