@@ -238,7 +238,8 @@ module srdc_engine
   assign stp_erase_o = ctl_q[StageOut].erase;
   assign stp_hdr_o   = hdr_q;
 
-  // Slot position seen at the output
+`ifndef SYNTHESIS
+  // Slot position seen at the output, for the checks only
   logic [SlotPosW-1:0] out_pos_q;
   logic                out_in_seg_q;
 
@@ -258,11 +259,14 @@ module srdc_engine
       end
     end
   end
+`endif
 
   // Column handshake
   `SRDC_ASSERT_KNOWN(ColValidKnown, col_valid_i, clk_i, rst_ni)
   `SRDC_ASSERT(ColHeldUntilTaken, col_valid_i && !col_ready_o && !flush_i |=> col_valid_i, clk_i,
                rst_ni)
+  `SRDC_ASSERT(ColStableUntilTaken, col_valid_i && !col_ready_o && !flush_i |=> $stable
+                                    ({col_i, col_sos_i, col_eos_i}), clk_i, rst_ni)
   `SRDC_ASSERT(SegmentOpensWithSos, take && !in_seg_q |-> col_sos_i, clk_i, rst_ni)
   `SRDC_ASSERT(NoSosInsideSegment, take && in_seg_q |-> !col_sos_i, clk_i, rst_ni)
   `SRDC_ASSERT(StartOnSlotBoundary, start |-> slot_pos_q == '0, clk_i, rst_ni)
