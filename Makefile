@@ -9,7 +9,7 @@ LINT_BUILDS := rtl/srdc.f:srdc_top rtl/srdc_engine.f:srdc_engine rtl/srdc_sova.f
 	rtl/srdc_eq2d.f:srdc_eq2d rtl/srdc_detector.f:srdc_detector rtl/srdc_frontend.f:srdc_frontend \
 	rtl/srdc_seqregs.f:srdc_sequencer rtl/srdc_seqregs.f:srdc_regs
 
-.PHONY: all lint test elab mutants fxloss offset-study lms-study synth test-model test-engine test-sova test-eq \
+.PHONY: all lint test elab mutants fxloss offset-study lms-study slip-study synth test-model test-engine test-sova test-eq \
 	test-detector test-seqregs test-timing test-top test-long clean
 
 all: lint test elab
@@ -77,6 +77,12 @@ offset-study:
 
 lms-study:
 	$(PYTHON) dv/model/lms_study.py
+
+slip-study:
+	$(PYTHON) dv/model/slip_study.py
+	$(PYTHON) dv/model/slip_study.py --fresh
+	$(PYTHON) dv/model/slip_study.py --modes 0 2 --snr 30 --jump 0.55
+	$(PYTHON) dv/model/slip_study.py --modes 0 2 --snr 30 --seeds 1 --length 32768
 
 clean:
 	rm -rf build

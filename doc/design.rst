@@ -47,6 +47,39 @@ processed with the new sector's mode and gains. A reset, an abort or a
 descriptor with ``last`` clears it, since the next read may be on another
 track.
 
+Slips are found from inside the loop. We add up, clock by clock, how far the
+NCO step differs from a slow trend of the integrator (a one-pole filter of
+about 1,000 clocks), with a leak of about the same length, and count a slip
+when that excess phase passes the threshold. The timing error itself is no
+use here, because it looks the same before and after a slip. A fresh run
+does not count, since at 0.1% offset its integrator is still learning and
+the excess passes a recovered sample in every sector. ``make slip-study``
+runs the bit-exact rule on plant sectors of 8,192 columns. With the reset
+threshold (0.27 of a recovered sample in conventional and dual-reader mode,
+0.36 in SRTR mode), the results were:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sectors
+     - Peak excess, recovered samples
+     - Slips
+   * - Clean, carried, every mode, +-0.1%, 30 and 18 dB, two seeds (24)
+     - 0.18 or less
+     - 0
+   * - Clean, fresh, every mode, +-0.1%, 30 and 18 dB, two seeds (24)
+     - 1.31 to 1.57
+     - not counted
+   * - 0.55-column jump, carried, conventional and dual-reader, 30 dB (8)
+     - 0.36 to 0.54
+     - 1 in each
+
+Four carried 32,768-column sectors (conventional and dual-reader, +-0.1%,
+30 dB) peaked at 0.12. In SRTR mode a 0.55-column jump is 1.1 recovered
+samples, so the loop moves by 0.1 of a sample and nothing is counted. Note that the loop follows the
+short way after a jump, so a jump of 0.55 of a bit and one of -0.45 give the
+same count, and only the first leaves the data one bit off.
+
 Equalizer and banks
 -------------------
 

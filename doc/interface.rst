@@ -957,11 +957,11 @@ mark and unity gain.
    * - ``FE_SLIP`` 0x0120
      - 7:0
      - ``slip_thresh``
-     - 64
+     - 50
    * -
      - 15:8
      - ``slip_len``
-     - 16
+     - 10
    * - ``DET`` 0x0140
      - 2:0
      - ``llr_shift``
@@ -1584,13 +1584,54 @@ before that sector's beats.
 Loop slips
 ~~~~~~~~~~
 
-A loop slip is a run of ``slip_len`` clocks in which the timing error stays
-large. For every unfrozen clock ``q`` with ``q - qv >= acq_len`` up to ``qe``
-(or ``qa - 1``), a run counter counts up when ``|E(q)| > 4 * slip_thresh``
-and is cleared otherwise. When it reaches ``slip_len``, one slip is counted
-and the counter is cleared. Frozen clocks leave it as it is, and
-``slip_len`` = 0 turns slip detection off. For a sector with a slot every slip
-pulses ``slip_o`` with ``slip_slot_o``.
+A loop slip is counted when the loop phase moves by more than a set amount
+against the slow trend of its own integrator. We follow the excess ``X`` of
+the NCO steps over that trend, so ``X`` is the per-clock sum of the phase
+that the loop has added on its own. A true slip moves the phase by a whole
+recovered sample (``nco_step^2 / 2^24`` in these units) and leaves the
+frequency where it was, while a change of the offset moves the trend with
+it.
+
+The state is updated once per error clock ``m`` of the run, in the same
+clock as the integrator. With ``Pm = floor(E' * 2^14 / 2^kp)`` the
+proportional term and ``Im`` the integrator before the update of that clock
+(both as in the timing loop), the registers are set at ``m = qv`` to
+``X = 0``, ``D = 0``, ``F = 0``, ``A = 1`` and the trend ``Y`` to the
+integrator the run starts with. Every error clock then computes, all from
+the values before the update:
+
+.. code-block:: text
+
+   acq   = m - qv < acq_len
+   on    = carried and slip_len != 0 and not acq
+   big   = |X| > slip_thresh * 2^13
+   small = |X| <= floor(slip_thresh * 2^13 / 2)
+   slip  = on and A and big
+   A     = 0 if slip, 1 if small, A otherwise
+   X     = 0 if acq, else X + F - floor(X / 2^min(slip_len, 15))
+   F     = Pm + floor(D / 256)
+   Y     = Y + floor(D / 2^10)
+   D     = Im - Y
+
+``carried`` is set for a run that takes the integrator of the previous run
+over (see "Frequency carried between sectors"). The ``small`` test re-arms
+the counter, so an excursion counts once even though ``X`` only decays back
+over about ``2^slip_len`` clocks. Slips count up to ``qe`` (or ``qa - 1``)
+and, for a sector with a slot, every slip pulses ``slip_o`` with
+``slip_slot_o``. ``slip_len`` = 0 turns counting off. ``X`` needs 45 bits
+with the clamp of the leak shift at 15.
+
+A run that starts fresh does not count slips. At a 0.1% offset its
+integrator learns the frequency on data, and while it does the loop phase
+runs ahead of the trend by more than a recovered sample in every mode, which
+looks like a slip from inside the loop.
+
+Note that the loop cannot tell a phase jump of the media by 0.55 of a bit
+that it follows backwards from a jump by -0.45 that it follows forwards.
+Both move the phase by 0.45 of a bit and both are counted, and only the
+first leaves the recovered samples one bit off. The reset threshold of 50 is
+0.27 of a recovered sample in conventional and dual-reader mode at 2.0 G
+columns per second and 0.36 in SRTR mode at 1.15 G columns per second.
 
 Registers
 ~~~~~~~~~
@@ -1653,7 +1694,7 @@ The front end uses the fields of ``srdc_pkg::fe_cfg_t``, latched per sector.
      - Reader 1 delay, LSB = 1/256 sample
    * - ``slip_thresh``, ``slip_len``
      - 8, 8
-     - Loop-slip threshold and run length in clocks
+     - Loop-slip threshold (LSB = 2^13 of the NCO step) and leak shift
 
 Ports
 ~~~~~

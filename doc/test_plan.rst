@@ -67,8 +67,9 @@ Unit testbenches
        slot and retire, asperities on the used and on the unused reader,
        phase step, resets. Every back-to-back pair checks the loop
        integrator handed from one sector to the next. ``slip`` jumps the
-       phase by 0.55 of a column in the data and expects at least one
-       counted slip.
+       phase by 0.55 of a column in the data of the second of two sectors,
+       which takes the integrator over, and expects at least one counted
+       slip there and none in the first.
 
 Top-level tests
 ---------------

@@ -25,11 +25,7 @@ TB_FILES = [
 ]
 
 # Tests that may fail without failing the run, each with its reason, by name or by name and seed
-KNOWN_ISSUES = {
-    "slip": "a forced loop slip is not counted: the slip rule of the specification (a run of "
-            "slip_len clocks with |E| above 4 * slip_thresh) never fires, because the timing "
-            "error looks the same locked and slipping.",
-}
+KNOWN_ISSUES = {}
 
 # Status bits that a cut packet may add to what the model expects: TRUNCATED, OVERFLOW, FLUSHED,
 # NO_SLOT and ABANDONED, which depend on backpressure and pipeline timing the model does not see

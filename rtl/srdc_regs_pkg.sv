@@ -135,8 +135,8 @@ package srdc_regs_pkg;
       sync_win_start: 16'd64,
       sync_win_len: 16'd256,
       r1_phase: 8'd0,
-      slip_thresh: 8'd64,
-      slip_len: 8'd16
+      slip_thresh: 8'd50,
+      slip_len: 8'd10
   };
 
   localparam det_cfg_t DetCfgReset = '{llr_shift: 3'd4};

@@ -5,8 +5,9 @@
 // the error into the NCO step, acquisition gains first and tracking gains
 // after acq_len clocks, and the step is clamped to at least one sample so no
 // clock needs a fifth instant. The error of clock m sets the step of clock
-// m + 12. The integrator carries over to the next sector of a read, and a
-// long run of large errors counts as a loop slip.
+// m + 12. The integrator carries over to the next sector of a read. A loop
+// slip is counted when the loop's phase moves too far from the slow trend of
+// its own integrator.
 module srdc_timing_loop
   import srdc_pkg::*;
   import srdc_fe_pkg::*;
@@ -190,38 +191,46 @@ module srdc_timing_loop
   assign integ_shifted = ((IntegW + 2)'(err_use) <<< IntegScale) >>> ki_shift;
   assign integ_step = phase_only ? '0 : integ_shifted;
 
-  logic signed [  ErrW-1:0] err_q;
   logic signed [  SumW-1:0] prop_q;
   logic signed [IntegW+1:0] integ_step_q;
-  logic first_loop_q, slip_clock_q;
+  logic first_loop_q, slip_count_q, slip_acq_q, carried_q, carried;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       run_clk_q <= '0;
       first_loop_q <= 1'b0;
-      slip_clock_q <= 1'b0;
+      slip_count_q <= 1'b0;
+      slip_acq_q <= 1'b0;
+      carried_q <= 1'b0;
     end else if (flush_i) begin
       run_clk_q <= '0;
       first_loop_q <= 1'b0;
-      slip_clock_q <= 1'b0;
+      slip_count_q <= 1'b0;
+      slip_acq_q <= 1'b0;
+      carried_q <= 1'b0;
     end else begin
       if (live_q) begin
         run_clk_q <= (&run_idx) ? run_idx : run_idx + 1'b1;
       end
       first_loop_q <= first_q;
-      slip_clock_q <= live_q && !frozen_q && !acquiring && (cfg_i.slip_len != '0);
+      slip_count_q <= live_q && carried && !acquiring && (cfg_i.slip_len != '0);
+      slip_acq_q <= acquiring;
+      carried_q <= carried;
     end
   end
 
+  // Slips are counted only in a run that took the integrator over, because a fresh run that
+  // learns a 0.1% offset moves its phase against the trend by more than a sample.
+  assign carried = first_q ? !fresh_q : carried_q;
+
   always_ff @(posedge clk_i) begin
-    err_q <= err_sum;
     prop_q <= prop_term;
     integ_step_q <= integ_step;
   end
 
-  // Integrator and step, the only single-cycle loop here. A run takes over the integrator as it
-  // was when the run started at the input, before the last errors of the previous run, which
-  // are still in flight then, are integrated with the new sector's mode and gains.
+  // Integrator and step. A run takes over the integrator as it was when the run started at the
+  // input, before the last errors of the previous run, which are still in flight then, are
+  // integrated with the new sector's mode and gains.
   logic signed [IntegW-1:0] integ_q, integ_use, carry_q, start_q;
   logic signed [IntegW+1:0] integ_sum;
   logic signed [SumW-1:0] step_sum, step_sum_q;
@@ -284,33 +293,68 @@ module srdc_timing_loop
   end
 
   // Loop slips
-  logic [7:0] slip_run_q, slip_run;
-  logic [ErrW-1:0] err_mag;
-  logic slip_big, slip_d;
+  localparam int unsigned DiffW = IntegW + 1;
+  localparam int unsigned DevW = SumW + 1;
+  localparam int unsigned SlipW = 48;
+  localparam int unsigned TrendShift = 10;
+  localparam int unsigned SlipUnit = 13;
+  localparam logic [7:0] LeakMax = 8'd15;
 
-  assign err_mag  = err_q[ErrW-1] ? ErrW'(-err_q) : ErrW'(err_q);
-  assign slip_run = first_loop_q ? '0 : slip_run_q;
-  assign slip_big = err_mag > (ErrW'(cfg_i.slip_thresh) << 2);
-  assign slip_d   = slip_clock_q && slip_big && (slip_run + 1'b1 == cfg_i.slip_len);
+  logic signed [IntegW-1:0] trend_q, trend_use;
+  logic signed [DiffW-1:0] diff_q, diff_use;
+  logic signed [DevW-1:0] dev_q, dev_use;
+  logic signed [SlipW-1:0] excess_q, excess_use, excess_next, thresh;
+  logic [3:0] leak;
+  logic armed_q, armed_use, over, under, slip_d;
+
+  // A run starts from a zero excess and a trend equal to the integrator it starts with
+  assign trend_use = first_loop_q ? start_q : trend_q;
+  assign diff_use = first_loop_q ? '0 : diff_q;
+  assign dev_use = first_loop_q ? '0 : dev_q;
+  assign excess_use = first_loop_q ? '0 : excess_q;
+  assign armed_use = first_loop_q || armed_q;
+
+  assign leak = (cfg_i.slip_len > LeakMax) ? LeakMax[3:0] : cfg_i.slip_len[3:0];
+  assign thresh = SlipW'(cfg_i.slip_thresh) <<< SlipUnit;
+
+  // Two compares in parallel keep the magnitude out of the path
+  assign over = (excess_use > thresh) || (excess_use < -thresh);
+  assign under = (excess_use <= (thresh >>> 1)) && (excess_use >= -(thresh >>> 1));
+  assign slip_d = slip_count_q && armed_use && over;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slip_run_q <= '0;
-      slip_o <= 1'b0;
+      armed_q <= 1'b1;
+      slip_o  <= 1'b0;
     end else if (flush_i) begin
-      slip_run_q <= '0;
-      slip_o <= 1'b0;
+      armed_q <= 1'b1;
+      slip_o  <= 1'b0;
     end else begin
       slip_o <= slip_d;
-      if (slip_clock_q) begin
-        slip_run_q <= (slip_big && !slip_d) ? slip_run + 1'b1 : '0;
+      if (slip_d) begin
+        armed_q <= 1'b0;
+      end else if (under) begin
+        armed_q <= 1'b1;
       end else begin
-        slip_run_q <= slip_run;
+        armed_q <= armed_use;
       end
     end
   end
 
+  // The shift stays in a signed expression of its own. Next to the unsigned '0 of the hold it
+  // would turn into a logical shift.
+  assign excess_next = excess_use + SlipW'(dev_use) - (excess_use >>> leak);
+
+  // The integrator difference, the trend and the excess each take their own stage
+  always_ff @(posedge clk_i) begin
+    diff_q <= DiffW'(integ_use) - DiffW'(trend_use);
+    trend_q <= trend_use + IntegW'(diff_use >>> TrendShift);
+    dev_q <= DevW'(prop_q) + DevW'(diff_use >>> 8);
+    excess_q <= slip_acq_q ? '0 : excess_next;
+  end
+
   `SRDC_ASSERT(StepInRange, step_o[1] >= (PosW'(1) << PhaseFrac), clk_i, rst_ni)
   `SRDC_ASSERT(FirstIsLive, run_start_i |-> run_i, clk_i, rst_ni)
+  `SRDC_ASSERT(SlipOnCarriedRun, slip_d |-> carried_q, clk_i, rst_ni)
 
 endmodule

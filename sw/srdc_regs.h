@@ -172,7 +172,7 @@
 #define SRDC_FE_SYNC_RESET      0xFFFFA3C5u
 #define SRDC_FE_SYNC_WIN_RESET  0x01000040u
 #define SRDC_FE_SYNC_TOL_RESET  0x00000002u
-#define SRDC_FE_SLIP_RESET      0x00001040u
+#define SRDC_FE_SLIP_RESET      0x00000A32u
 #define SRDC_DET_RESET          0x00000004u
 
 /* Bank entry words */

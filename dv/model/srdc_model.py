@@ -477,8 +477,8 @@ FE_RESET = {
     "sync_win_start": 64,
     "sync_win_len": 256,
     "r1_phase": 0,
-    "slip_thresh": 64,
-    "slip_len": 16,
+    "slip_thresh": 50,
+    "slip_len": 10,
 }
 
 SLICE_LEVEL = 48
@@ -491,6 +491,9 @@ CARRY_LAG = 19
 PHASE_ONE = 1 << 22
 PHASE_WRAP = 1 << 24
 INTEG_MAX = (1 << 29) - 1
+TREND_SHIFT = 10
+SLIP_UNIT = 13
+SLIP_LEAK_MAX = 15
 ABORT_GAP = 16
 DIST_MAX = 511
 
@@ -633,17 +636,18 @@ def carry_integ(fe, next_run):
     return fe["learned"][max(known)] if known else fe["integ0"]
 
 
-def frontend_sector(afe, cfg, mode, length, qv=0, qa=None, integ0=0):
+def frontend_sector(afe, cfg, mode, length, qv=0, qa=None, integ0=0, carried=False):
     """Timing recovery, sync search and column assembly of one sector.
 
     afe holds the sector's samples of both readers from sector clock 0,
     [2, clocks, 4], with enough clocks to cover the sector's extent. qa is
     the sector clock of an abort, if any, and integ0 the loop integrator at
-    the run start. Returns the lane columns -8 .. L-1 (L counts the complete
-    columns), their erasure flags, the status, the extent end qe, every
+    the run start, taken over from the previous run when carried is set.
+    Returns the lane columns -8 .. L-1 (L counts the complete columns),
+    their erasure flags, the status, the extent end qe, every
     recovered instant as (n, mu), per sector clock the NCO step and the
-    timing error, and the integrator after each error clock of the run's end
-    (see carry_integ).
+    timing error, the slip excess X before each error clock, and the
+    integrator after each error clock of the run's end (see carry_integ).
     """
     mode = norm_mode(mode)
     srtr = mode == MODE_SRTR
@@ -658,7 +662,8 @@ def frontend_sector(afe, cfg, mode, length, qv=0, qa=None, integ0=0):
     bits = []
     clock_of = []
     slips = 0
-    run = 0
+    slip = {"x": 0, "dev": 0, "diff": 0, "trend": integ0, "armed": True}
+    excess = {}
     phase = 0
     integ = integ0
     learned = {}
@@ -673,6 +678,24 @@ def frontend_sector(afe, cfg, mode, length, qv=0, qa=None, integ0=0):
     nominal = ((cfg["preamble_len"] + 16 + length) * spc * cfg["nco_step"]) >> 22
     miss_end = max(-(-max(nominal, win_hi) // 4) - 1, qv)
 
+    def slip_update(late, prop):
+        """Excess phase X of the loop against the slow trend of its own integrator."""
+        nonlocal slips
+        acquiring = late - qv < cfg["acq_len"]
+        counting = carried and cfg["slip_len"] and not acquiring and (qe is None or late <= qe)
+        x = slip["x"]
+        thresh = cfg["slip_thresh"] << SLIP_UNIT
+        if counting and slip["armed"] and abs(x) > thresh:
+            slips += 1
+            slip["armed"] = False
+        elif abs(x) <= thresh >> 1:
+            slip["armed"] = True
+        excess[late] = x
+        leak = min(cfg["slip_len"], SLIP_LEAK_MAX)
+        slip["x"] = 0 if acquiring else x + slip["dev"] - (x >> leak)
+        slip["dev"] = prop + (slip["diff"] >> 8)
+        slip["trend"], slip["diff"] = slip["trend"] + (slip["diff"] >> TREND_SHIFT), integ - slip["trend"]
+
     def loop_filter(q):
         nonlocal integ
         late = q - LOOP_DELAY
@@ -684,7 +707,10 @@ def frontend_sector(afe, cfg, mode, length, qv=0, qa=None, integ0=0):
         kp = cfg["acq_kp_shift"] if acq else min(15, cfg["trk_kp_shift"] + gear)
         ki = cfg["acq_ki_shift"] if acq else min(15, cfg["trk_ki_shift"] + 2 * gear)
         # The NCO runs at nco_step alone until the first error arrives, also with a carried integrator
-        step = cfg["nco_step"] + ((integ >> 8) if late >= qv else 0) + ((err << 14) >> kp)
+        prop = (err << 14) >> kp
+        step = cfg["nco_step"] + ((integ >> 8) if late >= qv else 0) + prop
+        if late >= qv:
+            slip_update(late, prop)
         if not hold:
             integ = min(INTEG_MAX, max(-INTEG_MAX - 1, integ + ((err << 16) >> ki)))
         if late >= qv:
@@ -743,13 +769,6 @@ def frontend_sector(afe, cfg, mode, length, qv=0, qa=None, integ0=0):
         errors[q] = total
         frozen_t[q] = frozen
 
-        # Loop slips
-        if cfg["slip_len"] and not tail and not frozen and q - qv >= cfg["acq_len"]:
-            run = run + 1 if abs(total) > 4 * cfg["slip_thresh"] else 0
-            if run == cfg["slip_len"]:
-                slips += 1
-                run = 0
-
         if ks is None and not closed and all_late:
             closed = True
 
@@ -770,8 +789,8 @@ def frontend_sector(afe, cfg, mode, length, qv=0, qa=None, integ0=0):
         for late_q in range(q + 1, q + 1 + LOOP_DELAY):
             loop_filter(late_q)
     tail = {c: learned[c] for c in learned if qe is not None and c > qe - 2 * LOOP_DELAY}
-    trace = {"slips": slips, "qe": qe, "instants": instants, "steps": steps, "errors": errors, "frozen": frozen_t,
-             "integ0": integ0, "learned": tail, "complete": complete}
+    trace = {"slips": slips, "excess": excess, "qe": qe, "instants": instants, "steps": steps, "errors": errors,
+             "frozen": frozen_t, "integ0": integ0, "learned": tail, "complete": complete}
     if ks is None:
         status |= ST_SYNC_MISS if closed or not aborted else 0
         status |= ST_TRUNCATED if aborted else 0
@@ -1011,7 +1030,8 @@ def run_frontend(afe, sector, qa=None):
     while True:
         chunk = afe[:, start : start + clocks]
         try:
-            fe = frontend_sector(chunk, sector["cfg"], desc["mode"], desc["length"], sector["qv"], qa, sector["integ0"])
+            fe = frontend_sector(chunk, sector["cfg"], desc["mode"], desc["length"], sector["qv"], qa, sector["integ0"],
+                                 sector["carried"])
         except ValueError:
             if start + clocks >= afe.shape[1]:
                 raise
@@ -1053,6 +1073,7 @@ def sequence(afe, gate, descs, writes):
         before = carry["sector"]
         integ = carry_integ(before["fe"], valid - before["start"]) if before else None
         sector["integ0"] = integ or 0
+        sector["carried"] = integ is not None
         sector["fe"] = run_frontend(afe, sector)
         sector["end"] = sector["start"] + sector["fe"]["qe"] + END_LATENCY
         carry["sector"] = None if desc["last"] else sector

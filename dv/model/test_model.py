@@ -1012,3 +1012,21 @@ def test_carried_integrator_sets_the_step_after_the_first_error():
     assert all(steps[q] == cfg["nco_step"] for q in range(model.LOOP_DELAY))
     # The integrator holds in the first half of acquisition
     assert steps[model.LOOP_DELAY] == cfg["nco_step"] + 1000 + ((out["errors"][0] << 14) >> cfg["acq_kp_shift"])
+
+
+# Loop slips
+
+def test_slip_counts_a_jump_in_a_carried_run():
+    import slip_study
+
+    slips, _, _ = slip_study.run_sector(model.MODE_DUAL, 0.001, 1, 2048, 30.0, True, 0.55)
+    assert slips >= 1
+    slips, peak, thresh = slip_study.run_sector(model.MODE_DUAL, 0.001, 1, 2048, 30.0, True, 0.0)
+    assert slips == 0 and peak < thresh / 1.5
+
+
+def test_slip_not_counted_in_a_fresh_run():
+    import slip_study
+
+    slips, _, _ = slip_study.run_sector(model.MODE_DUAL, 0.001, 1, 2048, 30.0, False, 0.55)
+    assert slips == 0

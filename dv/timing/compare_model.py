@@ -59,21 +59,21 @@ def compare(run_dir):
     failures = []
     # The testbench never sets LAST, so the loop integrator runs on from sector to sector until
     # an abort or a reset
-    integ = 0
+    integ = None
     for n, s in enumerate(sectors):
         idx = s["sector"]
         start = s["start"]
         qa = s["abort"] if s["abort"] >= 0 else None
         if s["cut"] or (qa is not None and qa <= s["ctx"]):
-            integ = 0
+            integ = None
             continue
         stop = start + (qa + 64 if qa is not None else s["end"] - start + 64)
         exp = model.frontend_sector(afe[:, start:stop, :], s["cfg"], s["mode"], s["length"],
-                                    qv=s["ctx"], qa=qa, integ0=integ)
-        integ = 0
+                                    qv=s["ctx"], qa=qa, integ0=integ or 0, carried=integ is not None)
+        integ = None
         if qa is None and n + 1 < len(sectors):
             nxt = sectors[n + 1]
-            integ = model.carry_integ(exp, nxt["start"] + nxt["ctx"] - start) or 0
+            integ = model.carry_integ(exp, nxt["start"] + nxt["ctx"] - start)
         got = beats.get(idx, [])
         status = (0 if s["slot"] else ST_NO_SLOT) | exp["status"]
         problems = []

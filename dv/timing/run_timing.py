@@ -30,9 +30,7 @@ TESTS = [
 ]
 
 # Cases that may fail without failing the run, each with its reason
-KNOWN_ISSUES = {
-    "slip": "the slip rule of the specification never fires, so a forced slip counts zero",
-}
+KNOWN_ISSUES = {}
 
 
 def build(build_dir):

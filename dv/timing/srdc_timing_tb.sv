@@ -147,8 +147,8 @@ module srdc_timing_tb;
     cfg.sync_win_start = 16'd160;
     cfg.sync_win_len = 16'd400;
     cfg.r1_phase = 8'd0;
-    cfg.slip_thresh = 8'd100;
-    cfg.slip_len = 8'd8;
+    cfg.slip_thresh = 8'd50;
+    cfg.slip_len = 8'd10;
     return cfg;
   endfunction
 
@@ -384,9 +384,13 @@ module srdc_timing_tb;
         end
         $fwrite(dbg_fd, " y %0d", dut.u_timing.valid_y);
         for (int i = 0; i < SamplesPerClk; i++) $fwrite(dbg_fd, " %0d", int'(dut.u_timing.y0_y[i]));
-        $fwrite(dbg_fd, " step %0d loop %0d %0d %0d %0d %0d\n", dut.u_timing.step_loop[1],
-                dut.u_timing.u_loop.err_q, dut.u_timing.u_loop.live_q, dut.u_timing.u_loop.first_q,
+        $fwrite(dbg_fd, " step %0d loop %0d %0d %0d %0d %0d", dut.u_timing.step_loop[1],
+                dut.u_timing.u_loop.prop_q, dut.u_timing.u_loop.live_q, dut.u_timing.u_loop.first_q,
                 dut.u_timing.u_loop.integ_q, dut.u_timing.u_loop.step_sum_q);
+        $fwrite(dbg_fd, " slip %0d %0d %0d %0d %0d %0d %0d\n", dut.u_timing.u_loop.excess_use,
+                dut.u_timing.u_loop.dev_use, dut.u_timing.u_loop.diff_use,
+                dut.u_timing.u_loop.trend_use, dut.u_timing.u_loop.slip_count_q,
+                dut.u_timing.u_loop.armed_use, dut.u_timing.u_loop.slip_d);
       end
       if (freeze_o) freeze_clocks++;
       if ($signed(dut.u_timing.u_loop.step_sum_q) < $signed(28'(1 << PhaseFrac))) clamp_clocks++;
@@ -734,9 +738,11 @@ module srdc_timing_tb;
         phase_step = 0.35;
       end
       "slip": begin
-        // 0.55 of a column, past the point from which the loop pulls back
+        // 0.55 of a column in the second sector, which takes the first one's integrator over.
+        // The loop settles a column off, 0.45 of a column the other way.
         sectors[num_sectors++] = new_sector(ModeDual, 2000, 177);
-        phase_step_clk = 500;
+        sectors[num_sectors++] = new_sector(ModeDual, 2000, 178);
+        phase_step_clk = 1100;
         phase_step = 0.66;
       end
       default: begin
@@ -862,8 +868,9 @@ module srdc_timing_tb;
         errors++;
       end
     end
-    if (test_name == "slip" && slips_seen[0] < 1) begin
-      $display("ERROR: the phase jump counted no loop slip");
+    if (test_name == "slip" && (slips_seen[0] != 0 || slips_seen[1] < 1)) begin
+      $display("ERROR: loop slips %0d before and %0d in the jumped sector", slips_seen[0],
+               slips_seen[1]);
       errors++;
     end
     if ((test_name == "slots" || test_name == "retire_abort" || test_name == "abort_restart") &&
