@@ -53,7 +53,10 @@ about 1,000 clocks), with a leak of about the same length, and count a slip
 when that excess phase passes the threshold. The timing error itself is no
 use here, because it looks the same before and after a slip. A fresh run
 does not count, since at 0.1% offset its integrator is still learning and
-the excess passes a recovered sample in every sector. ``make slip-study``
+the excess passes a recovered sample in every sector. A run after a change
+of ``nco_step`` does not count either, because the carried integrator is then
+off by the offset times the change, and in the throughput test three such
+sectors counted a false slip. ``make slip-study``
 runs the bit-exact rule on plant sectors of 8,192 columns. With the reset
 threshold (0.27 of a recovered sample in conventional and dual-reader mode,
 0.36 in SRTR mode), the results were:

@@ -1614,7 +1614,8 @@ the values before the update:
    D     = Im - Y
 
 ``carried`` is set for a run that takes the integrator of the previous run
-over (see "Frequency carried between sectors"). The ``small`` test re-arms
+over (see "Frequency carried between sectors") and has the same
+``nco_step`` as that run. The ``small`` test re-arms
 the counter, so an excursion counts once even though ``X`` only decays back
 over about ``2^slip_len`` clocks. Slips count up to ``qe`` (or ``qa - 1``)
 and, for a sector with a slot, every slip pulses ``slip_o`` with
@@ -1624,7 +1625,10 @@ with the clamp of the leak shift at 15.
 A run that starts fresh does not count slips. At a 0.1% offset its
 integrator learns the frequency on data, and while it does the loop phase
 runs ahead of the trend by more than a recovered sample in every mode, which
-looks like a slip from inside the loop.
+looks like a slip from inside the loop. The integrator is carried in NCO
+units, so after a change of ``nco_step`` it is off by the offset times that
+change, and learning the rest moves the phase by about a fifth of a sample.
+Such a run does not count slips either.
 
 Note that the loop cannot tell a phase jump of the media by 0.55 of a bit
 that it follows backwards from a jump by -0.45 that it follows forwards.

@@ -41,6 +41,7 @@ package srdc_fe_pkg;
     logic run;
     logic aborted;
     logic fresh;
+    logic same_step;
     logic [GenW-1:0] gen;
   } mark_t;
 

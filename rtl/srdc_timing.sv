@@ -168,6 +168,7 @@ module srdc_timing
           run: run,
           aborted: abort_mark,
           fresh: fresh_q,
+          same_step: sec_ctx_i.fe.nco_step == cfg_q.nco_step,
           gen: sec_start_i ? gen_q + 1'b1 : gen_q
       };
   assign ing_cfg_o = cfg_q;
@@ -421,6 +422,7 @@ module srdc_timing
       .run_i      (side_y.mark.run),
       .run_start_i(side_y.mark.run_start),
       .fresh_i    (side_y.mark.fresh),
+      .same_step_i(side_y.mark.same_step),
       .take_i     (run_start),
       .valid_i    (valid_y),
       .y_i        (y0_y),

@@ -18,6 +18,7 @@ module srdc_timing_loop
     input  logic                                  run_i,
     input  logic                                  run_start_i,
     input  logic                                  fresh_i,
+    input  logic                                  same_step_i,
     input  logic                                  take_i,
     input  logic    [SamplesPerClk-1:0]           valid_i,
     input  sample_t [SamplesPerClk-1:0]           y_i,
@@ -107,30 +108,33 @@ module srdc_timing_loop
   // Clock error, gains and shifted terms
   logic signed [TermW-1:0] term_q [SamplesPerClk];
   logic signed [TermW-1:0] term1_q[SamplesPerClk];
-  logic live_q, dual_q, conv_q, first_q, fresh_q, frozen_q;
+  logic live_q, dual_q, conv_q, first_q, fresh_q, frozen_q, same_step_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      live_q   <= 1'b0;
-      dual_q   <= 1'b0;
-      conv_q   <= 1'b0;
-      first_q  <= 1'b0;
-      fresh_q  <= 1'b0;
+      live_q <= 1'b0;
+      dual_q <= 1'b0;
+      conv_q <= 1'b0;
+      first_q <= 1'b0;
+      fresh_q <= 1'b0;
       frozen_q <= 1'b0;
+      same_step_q <= 1'b0;
     end else if (flush_i) begin
-      live_q   <= 1'b0;
-      dual_q   <= 1'b0;
-      conv_q   <= 1'b0;
-      first_q  <= 1'b0;
-      fresh_q  <= 1'b0;
+      live_q <= 1'b0;
+      dual_q <= 1'b0;
+      conv_q <= 1'b0;
+      first_q <= 1'b0;
+      fresh_q <= 1'b0;
       frozen_q <= 1'b0;
+      same_step_q <= 1'b0;
     end else begin
-      live_q   <= run_i;
-      dual_q   <= dual_i;
-      conv_q   <= conv_i;
-      first_q  <= run_start_i;
-      fresh_q  <= run_start_i && fresh_i;
+      live_q <= run_i;
+      dual_q <= dual_i;
+      conv_q <= conv_i;
+      first_q <= run_start_i;
+      fresh_q <= run_start_i && fresh_i;
       frozen_q <= |(valid_i & erase_i);
+      same_step_q <= same_step_i;
     end
   end
 
@@ -219,9 +223,10 @@ module srdc_timing_loop
     end
   end
 
-  // Slips are counted only in a run that took the integrator over, because a fresh run that
-  // learns a 0.1% offset moves its phase against the trend by more than a sample.
-  assign carried = first_q ? !fresh_q : carried_q;
+  // Slips are counted only in a run that took the integrator over at the same nco_step. A run
+  // that learns a 0.1% offset from zero moves its phase against the trend by more than a
+  // sample, and one that starts after a change of nco_step by about a fifth of a sample.
+  assign carried = first_q ? !fresh_q && same_step_q : carried_q;
 
   always_ff @(posedge clk_i) begin
     prop_q <= prop_term;

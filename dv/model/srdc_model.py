@@ -642,7 +642,8 @@ def frontend_sector(afe, cfg, mode, length, qv=0, qa=None, integ0=0, carried=Fal
     afe holds the sector's samples of both readers from sector clock 0,
     [2, clocks, 4], with enough clocks to cover the sector's extent. qa is
     the sector clock of an abort, if any, and integ0 the loop integrator at
-    the run start, taken over from the previous run when carried is set.
+    the run start. Slips are counted only with carried set, for a run that
+    took the integrator of a run with the same nco_step over.
     Returns the lane columns -8 .. L-1 (L counts the complete columns),
     their erasure flags, the status, the extent end qe, every
     recovered instant as (n, mu), per sector clock the NCO step and the
@@ -1073,7 +1074,7 @@ def sequence(afe, gate, descs, writes):
         before = carry["sector"]
         integ = carry_integ(before["fe"], valid - before["start"]) if before else None
         sector["integ0"] = integ or 0
-        sector["carried"] = integ is not None
+        sector["carried"] = integ is not None and before["cfg"]["nco_step"] == sector["cfg"]["nco_step"]
         sector["fe"] = run_frontend(afe, sector)
         sector["end"] = sector["start"] + sector["fe"]["qe"] + END_LATENCY
         carry["sector"] = None if desc["last"] else sector

@@ -60,6 +60,7 @@ def compare(run_dir):
     # The testbench never sets LAST, so the loop integrator runs on from sector to sector until
     # an abort or a reset
     integ = None
+    same_step = False
     for n, s in enumerate(sectors):
         idx = s["sector"]
         start = s["start"]
@@ -69,11 +70,13 @@ def compare(run_dir):
             continue
         stop = start + (qa + 64 if qa is not None else s["end"] - start + 64)
         exp = model.frontend_sector(afe[:, start:stop, :], s["cfg"], s["mode"], s["length"],
-                                    qv=s["ctx"], qa=qa, integ0=integ or 0, carried=integ is not None)
+                                    qv=s["ctx"], qa=qa, integ0=integ or 0,
+                                    carried=integ is not None and same_step)
         integ = None
         if qa is None and n + 1 < len(sectors):
             nxt = sectors[n + 1]
             integ = model.carry_integ(exp, nxt["start"] + nxt["ctx"] - start)
+            same_step = nxt["cfg"]["nco_step"] == s["cfg"]["nco_step"]
         got = beats.get(idx, [])
         status = (0 if s["slot"] else ST_NO_SLOT) | exp["status"]
         problems = []
