@@ -1615,9 +1615,9 @@ the values before the update:
 
 ``carried`` is set for a run that takes the integrator of the previous run
 over (see "Frequency carried between sectors") and has the same
-``nco_step`` as that run. The ``small`` test re-arms
-the counter, so an excursion counts once even though ``X`` only decays back
-over about ``2^slip_len`` clocks. Slips count up to ``qe`` (or ``qa - 1``)
+``nco_step`` as that run. The ``small`` test re-arms the counter, so an
+excursion counts once even though ``X`` only decays back over about
+``2^slip_len`` clocks. Slips count up to ``qe`` (or ``qa - 1``)
 and, for a sector with a slot, every slip pulses ``slip_o`` with
 ``slip_slot_o``. ``slip_len`` = 0 turns counting off. ``X`` needs 45 bits
 with the clamp of the leak shift at 15.
