@@ -27,9 +27,6 @@ TB_FILES = [
 
 # Tests that may fail without failing the run, each with its reason, by name or by name and seed
 KNOWN_ISSUES = {
-    "slip": "a forced loop slip is not counted: the slip rule of the specification (a run of "
-            "slip_len clocks with |E| above 4 * slip_thresh) never fires, because the timing "
-            "error looks the same locked and slipping.",
     "offset_track": "the offset-tracking target is missed on the RTL. The front end's sampling "
                     "instants narrow the estimator's ratio range by about a fifth, and the float "
                     "study with the front end in the loop settles only 58% of its steps. Windows, "

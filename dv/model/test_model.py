@@ -1090,3 +1090,21 @@ def test_estimator_erasure_short_sector_and_modes():
         assert other["bin_valid"] == 0 and other["seg_banks"] == [6, 6]
     manual = model.offset_estimate(x0, x1, erase, length, model.MODE_DUAL, 0, 6, words)
     assert manual["seg_banks"] == [6, 6] and manual["bin_valid"] == 1
+
+
+# Loop slips
+
+def test_slip_counts_a_jump_in_a_carried_run():
+    import slip_study
+
+    slips, _, _ = slip_study.run_sector(model.MODE_DUAL, 0.001, 1, 2048, 30.0, True, 0.55)
+    assert slips >= 1
+    slips, peak, thresh = slip_study.run_sector(model.MODE_DUAL, 0.001, 1, 2048, 30.0, True, 0.0)
+    assert slips == 0 and peak < thresh / 1.5
+
+
+def test_slip_not_counted_in_a_fresh_run():
+    import slip_study
+
+    slips, _, _ = slip_study.run_sector(model.MODE_DUAL, 0.001, 1, 2048, 30.0, False, 0.55)
+    assert slips == 0
