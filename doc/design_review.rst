@@ -23,7 +23,13 @@ means the part is not in the design yet, and the case is in the test plan.
      - Serious
      - Each segment is equalized and detected with its own bank, warm-up and
        tail included. The overlap columns are equalized twice.
-     - Not built yet, because a bank change inside a sector needs the offset estimator. The per-segment streams and the ``SetFixedInStream`` assertion run in every equalizer test (``dv/eq``), and ``rate`` and ``banks`` change the bank on every sector.
+     - Top level ``offset_switch`` (bank change at every segment boundary of
+       a 6,144-column dual-reader sector at 2.0 G columns/s, bit-exact, with
+       the testbench's one-bank-per-stream check and the runner's
+       per-segment bank comparison with the model) and ``offset_directed``,
+       the ``OneBankPerStream`` and ``SetFixedInStream`` assertions,
+       equalizer ``lms_flip`` (LMS restart at a bank change on every
+       segment) and ``lms_freeze``
    * - DR-2
      - A table swap taken at one sector's start changed the targets of an
        earlier sector still being detected.
@@ -54,14 +60,14 @@ means the part is not in the design yet, and the case is in the test plan.
      - Serious
      - After the first drop the rest of the sector is dropped and a reserved
        FIFO entry per slot carries a closing beat with ``OVERFLOW``.
-     - Top level ``ready_hold``, detector ``stalls``, ``stall_short`` and ``reserve``
+     - Top level ``ready_hold``, ``empty_flood``, ``dp_reset_overflow`` and ``slots_full``, detector ``stalls``, ``stall_short``, ``reserve`` and ``flush_overflowed``, and the output FIFO proofs of ``make formal``
    * - DR-6
      - Survivor banks chosen per segment collided with the previous
        segment's last traceback.
      - Serious
      - The bank comes from a running block count per engine that carries on
        across segments and sectors.
-     - ``OneAgentPerBank`` and ``AcsAvoids*`` assertions in every soft-output test, soft output ``full``, top level ``back_to_back``
+     - ``OneAgentPerBank`` and ``AcsAvoids*`` assertions in every soft-output test, soft output ``full``, top level ``back_to_back``, and the unbounded survivor-bank proof of ``make formal``
    * - DR-7
      - A fixed beat delay in the equalizer held a sector's last beats until
        the next sector's data pushed them out.
@@ -88,25 +94,25 @@ means the part is not in the design yet, and the case is in the test plan.
      - Serious
      - The lag-two noise is stored already multiplied, and the residual is
        saturated to 7 bits and squared by a constant table.
-     - ``make synth`` timing of the engine, and ``make fxloss`` for the residual width
+     - ``make synth`` of the whole design (decision to next candidates +600 ps, ACS loop +112 ps before placement), and ``make fxloss`` for the residual width (outside CI)
    * - DR-11
      - A sector without columns never reached the output.
      - Minor
      - A dispatch-order record for every empty sector gives one null beat
        with ``TLAST``.
-     - Top level ``sync_miss``, detector ``det_short`` and ``short``
+     - Top level ``sync_miss``, ``empty_flood`` and ``gate_fall_early``, detector ``det_short`` and ``short``
    * - DR-12
      - Four context slots were too few for short sectors.
      - Minor
      - Eight slots, a stated shortest sector, and a ``NO_SLOT`` packet when
        none is free.
-     - Sequencer ``min_sector`` and ``no_slot``, top level ``min_sectors``
+     - Sequencer ``min_sector`` and ``no_slot``, top level ``min_sectors`` and ``slots_full``
    * - DR-13
      - In SRTR mode at the highest rate, acquisition could ask for a fifth
        sample in one clock.
      - Minor
      - The phase correction per clock is clamped.
-     - Timing ``srtr`` (the clamp engages at the strongest acquisition gain), top level ``smoke_srtr``
+     - Timing ``srtr`` (the clamp engages at the strongest acquisition gain), top level ``smoke_srtr`` and the SRTR entries of ``lock_hold``
    * - DR-14
      - An asperity on a reader that the sector does not use froze every
        loop.
@@ -117,7 +123,7 @@ means the part is not in the design yet, and the case is in the test plan.
      - A datapath reset lost track of the sectors it flushed.
      - Minor
      - A ``FLUSHED`` status record for each of them.
-     - Sequencer ``dp_reset``, ``dp_reset_idle`` and ``dp_reset_slots``, detector ``flush_*`` and ``det_flush``, top level ``dp_reset``
+     - Sequencer ``dp_reset``, ``dp_reset_idle``, ``dp_reset_slots`` and ``in_flight`` (a ``FLUSHED`` record for each of 32 tracked sectors), detector ``flush_*`` and ``det_flush``, top level ``dp_reset`` and ``dp_reset_overflow``
    * - DR-16
      - The lag-two predictor tap at a bank boundary was ambiguous.
      - Minor
@@ -141,8 +147,8 @@ means the part is not in the design yet, and the case is in the test plan.
      - In dual-reader mode the r0 to r1 energy ratio does not move with head
        offset, because both readers move together.
      - Serious
-     - The estimator correlates each reader with slicer decisions of the other detected track after cancelling the outer track, and compares the two sums through the threshold table without a divide. It is specified in the head-offset estimator section of the interface specification and not built yet. It changes the plan, so it gets a review of its own before its RTL.
-     - ``make offset-study`` (float model, outside CI)
+     - The estimator correlates each reader with slicer decisions of the other detected track after cancelling the outer track, and compares the two sums through the threshold table without a divide. It is built in ``srdc_offset_est`` and ``srdc_offset_dec``, bit-exact with the model. Columns within two of an erasure are excluded and the thresholds are calibrated on the front end's lanes. The tracking target is still missed on the RTL (see the known issues).
+     - Top level ``offset_track``, ``offset_switch`` and ``offset_directed``, and ``make offset-study`` (float model, outside CI)
    * - R2-4
      - After a partial block, the next segment on the same engine overwrote
        survivor rows that a traceback had not read yet.
