@@ -5,8 +5,8 @@ This is the one list of what does not work yet: features not built, targets
 missed, tests that fail, and weaknesses found by tests, probes or reading.
 Each line gives the reason. A figure names the command that measured it.
 
-Features not built
-------------------
+Features not built or incomplete
+--------------------------------
 
 .. list-table::
    :header-rows: 1
@@ -14,19 +14,23 @@ Features not built
 
    * - Feature
      - State
-   * - Head-offset estimator
-     - Specified in the interface specification (head-offset estimator
-       section) but not built. Every segment uses ``bank_init``, so
-       ``bank_auto`` acts as 0 and the offset-bin histogram and final bin of
-       the status record stay zero.
-   * - LMS adaptation
-     - Not built and not specified. ``lms_en`` has no effect.
-   * - Formal proofs and coverage
-     - ``make formal`` and ``make coverage`` do not exist yet. They join CI
-       once every unit runs at the top level, which needs the two units
-       above.
+   * - Head-offset estimator in SRTR mode
+     - No window decides in SRTR mode, so every SRTR segment uses
+       ``bank_init``. In the float study (``make offset-study``) a 7-tap
+       slicer settles 10.5% of 200 steps, and even the written bits used as
+       decisions settle only 87%.
+   * - LMS step
+     - The step (6 fraction bits) is fixed. LMS runs when the descriptor's
+       ``lms_en`` and ``DET.LMS_EN`` are both set, and no register sets the
+       step.
    * - Layout
-     - ``make pnr`` does not exist yet.
+     - ``make pnr`` does not exist yet. An engine is about 184,000 cells and
+       the equalizer FIR about 148,000 (``make synth``), both far past the
+       60,000 cells that route in this machine's memory, so layout needs
+       reduced sizes or a smaller engine.
+   * - Mutants of the newest units
+     - The mutant table was drawn before the head-offset estimator, LMS and
+       the loop-slip counter existed, so none of its 30 rows lies in them.
 
 Targets missed or not measured
 ------------------------------
@@ -38,37 +42,59 @@ Targets missed or not measured
    * - Target
      - State
    * - Offset tracking
-     - Not met, because the estimator is not built. The float study of the
-       specified estimator (``make offset-study``) settles 98.5% of 200 steps
-       in dual-reader mode on its fixed seed, but two of six other seeds fall
-       below 95%, and the study uses ideal sampling. In SRTR mode every
-       estimator tried settles about 6%, so SRTR has no estimator at all.
-   * - Throughput
-     - The throughput test (``make test-top``, ``throughput`` seed 17) moves
-       every sector through bit-exact with the model and without overflow,
-       but conventional sector 268 loses timing lock near column 1,000 and
-       decodes at about 47% bit errors. The conventional-mode timing loop
-       still slips in its first tracking gear.
+     - Not met on the RTL. ``offset_track`` settles 56.0% of 200 steps in
+       dual-reader mode at 18 dB (``make test-long``, seed 28) and 66.7% of
+       30 (``make test``, seed 27). Windows, bins and banks match the model.
+       The float study settles 98.5% with ideal sampling but 58% with the
+       model's fixed-point front end in the loop (``offset_study.py
+       --front-end``), because the recovered sampling instants narrow the
+       ratio range by about a fifth. SRTR has no estimator.
+   * - Timing lock, first sector of a read
+     - The loop frequency is carried between the sectors of a read, so
+       ``throughput`` seeds 17, 18, 25 and 26 hold lock in every sector. The
+       first sector of a read still learns a 0.1% offset from zero, and in
+       conventional mode it can lose lock: ``lock_hold`` seeds 31 and 36 fail
+       (6 of 8 conventional entries hold, every SRTR and dual-reader entry
+       holds), and 4 of 24 fresh 32,768-column model sectors lose lock
+       (``python3 dv/model/lock_study.py``). The float model loses lock in
+       the same sectors, so the loop design is at fault.
    * - Asperity relock within 512 columns
-     - Met in ``asperity_relock`` (``make test-top``), but the relock rule is
-       checked only in dual-reader mode at 30 dB with no frequency offset,
-       and its margin of five errors per 64-column block is loose at the
-       plant's error rate, so a small leftover phase error would pass.
+     - Met in SRTR mode (0 columns after the erased run in all three cases of
+       ``asperity_relock_all``, 18 dB, 0.1% offset) and in dual-reader mode
+       for mid-sector asperities (0 and 64 columns). Not met in dual-reader
+       mode after a 256-sample asperity at column 0, right after the sync
+       mark: 576 columns (``asperity_relock_all`` seed 27). Conventional mode
+       loses lock before its asperities (seed 25), so relock cannot be judged
+       there.
+   * - Fixed-point loss on the whole chain
+     - On column-synchronous samples the loss is -0.07 dB at BER 1e-3
+       (``make fxloss``). From ADC samples through the whole chain at 0.1%
+       offset neither model reaches BER 1e-3, so the target cannot be shown
+       there. The two models are 0.00 dB apart at BER 2e-2 (17.85 against
+       17.84 dB), and ``make fxloss`` exits 1.
+   * - Whole-chain error floor
+     - Dual-reader bit errors level off near 1% (4.2% at 13 dB, 1.5% at
+       21 dB, 0.98% at 30 dB, ``make fxloss``). The plant is sampled at 1.2
+       samples per column with no low-pass filter ahead of the ADC, so the
+       readback aliases and no interpolator removes that error. The
+       Catmull-Rom interpolator, tables designed on centred samples and about
+       0.55 nm of loop phase scatter add to it
+       (``python3 dv/model/interp_study.py``). Tables trained on interpolated
+       samples halve the whole-chain rate but triple the column-synchronous
+       one at 23 dB, so they are not used.
    * - 600 MHz on ASAP7
-     - Every unit meets it alone before placement (``make synth`` per unit),
-       but the whole-design synthesis did not finish in the time we gave it,
-       and no layout was run. The engine's ACS loop keeps about 106 ps.
-   * - Bit error rate near the testbench's limits
-     - In the throughput run dual-reader sectors reach 1.5 to 1.9% bit
-       errors against the testbench's 2% limit and conventional ones 4.3 to
-       4.6% against 5%. The bank tables are designed on column-synchronous
-       samples, not on the front end's interpolated output.
-   * - Fixed-point loss
-     - Met (``make fxloss``), but only on column-synchronous samples. The
-       front end's fixed-point arithmetic is not part of the comparison.
+     - The whole design was synthesized once (``make synth``, before the
+       head-offset estimator, LMS and the loop-slip counter went in). It
+       misses 600 MHz by 208.8 ps at the slow corner before placement, on 45
+       endpoints in the timing loop's gain selection. The ACS loop keeps
+       +111.7 ps and the decision-to-candidate stage +600.2 ps. The estimator
+       alone keeps +145.7 ps and the LMS alone +203 ps. No layout was run.
 
 Failing tests
 -------------
+
+These tests stay in the suite and are listed in ``dv/run_tests.py``, so they
+do not fail the run.
 
 .. list-table::
    :header-rows: 1
@@ -76,11 +102,19 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``throughput`` seed 17 (``make test-top``)
-     - Conventional-mode timing lock, see above. It is listed as a known
-       issue in ``dv/run_tests.py`` and does not fail the run.
+   * - ``lock_hold`` seeds 31 and 36 (``make test-top``)
+     - The first conventional sector of a read loses lock at 0.1% offset, see
+       above.
+   * - ``asperity_relock_all`` seeds 25 and 27 (``make test-top``)
+     - Conventional lock, and dual-reader relock after an asperity at
+       column 0, see above.
+   * - ``offset_track`` seeds 27 and 28 (``make test-top``, ``make
+       test-long``)
+     - Offset tracking, see above.
    * - ``make offset-study``
      - Exits 1 because SRTR misses the offset-tracking target.
+   * - ``make fxloss``
+     - Exits 1 because the whole chain never reaches BER 1e-3.
 
 Weaknesses
 ----------
@@ -92,35 +126,74 @@ Weaknesses
    * - Weakness
      - Detail
    * - Area
-     - Each engine is about 187,000 cells, mostly the 128 branch-metric
-       candidates per track that the one-clock ACS loop needs. Four engines
-       are two thirds of the design.
+     - Each engine is about 184,000 cells (ACS 105,000, branch metrics
+       77,000), mostly the 128 branch-metric candidates per track that the
+       one-clock ACS loop needs. The equalizer FIR is about 148,000 cells.
+       The whole design was about 1.14 M cells and 181,000 um2 with 59 macros
+       before the estimator (31,000 cells alone) and LMS (43,000 alone) went
+       in (``make synth``).
    * - Loop slips
-     - The slip counter never fires on the plant, because the timing error
-       looks the same whether the loop is locked or slipping.
-   * - Datapath reset status
-     - The closing beat of a packet cut by a datapath reset carries
-       ``TRUNCATED`` only, so an ``OVERRUN`` or ``OVERFLOW`` already seen for
-       that sector is lost from its status.
-   * - Empty-sector floods
-     - The dispatch-order FIFO (32 records) and the engine header FIFOs take
-       no backpressure. A burst of slotless empty sectors behind a stalled
-       output is caught only by assertions. When the output FIFO's reserved
-       entries are used up the reassembly waits, and an engine output buffer
-       could overrun meanwhile (flagged and counted).
-   * - Elastic buffer
-     - An overflow of the equalizer's elastic buffer is caught by an
-       assertion but has no run-time status. Back-to-back bank changes on
-       sectors shorter than about 31 clocks make the equalizer wait.
-   * - Datapath reset with many sectors
-     - With more than 32 sectors in flight a datapath reset cannot write a
-       ``FLUSHED`` record for each of them. This is counted and flagged, not
-       prevented.
+     - Counted only in a run that takes the integrator over at the same
+       ``nco_step``. The first sector of a read and a sector after a change
+       of ``nco_step`` count none. A phase move of about 0.3 bit or more in a
+       carried run counts whether or not the data slip, and the margins are
+       1.5 times below and 1.33 times above the threshold
+       (``make slip-study``).
+   * - Erasures on clean data
+     - The ADC clips about 0.2% of data samples at the testbench's ADC gain,
+       and each clipped sample erases several columns, 0.5% to 1.3% of every
+       sector.
+   * - Elastic buffer loss path
+     - Back-to-back bank changes make the equalizer wait about 31 clocks per
+       sector. At a preamble of 128 columns or more this cannot fill the
+       buffer (worst fill 29 of 128 beats, ``eq_overflow``). A shorter
+       preamble could, and the sector is then cut with ``OVERRUN`` and
+       counted in ``CNT_EB_LOST``. That path is tested only through an
+       equalizer stall forced by the testbench, because the testbench's
+       front end does not lock on shorter preambles.
+   * - Late descriptors
+     - The sequencer counts sectors that still owe a descriptor in 8 bits.
+       More than 254 outstanding is caught only by an assertion.
+   * - Dispatch-order FIFO
+     - Its 16 segment-record places rest on the 1,800-clock latency limit
+       (at most 15 records), not on a structural bound.
+   * - Engine output buffer overrun
+     - When a block starts with all four areas full, the buffer writes over
+       an unread area, and a read can hit the word being written, which the
+       register-file macros leave undefined. ``obuf_overrun`` flags it, but
+       the buffer's own assertions must be switched off to run the
+       soft-output ``overrun`` case.
+   * - Input buffer debt
+     - While an engine input buffer still owes erased beats of an overrun
+       segment, every later segment is written as erasures too, to keep the
+       order. Those segments carry ``OVERRUN``.
+   * - Estimator decision latency
+     - 31 clocks, counted from the pipeline stages and not measured by a
+       test.
+   * - Coverage limits
+     - No test drives the saturation limits of the ingress baseline and gain
+       loops, the timing-loop integrator, the clock counts or the counters.
+       No top-level test produces ``OVERRUN`` from an engine input buffer, so
+       that closing-beat cover point is excluded with its reason. A failing
+       top-level test leaves no coverage data, so ``make coverage`` leaves
+       out the tests listed above.
+   * - Formal gaps
+     - Not proved: that the reassembly pushes each record's words in dispatch
+       order, the dispatcher's side of the reassembly assumptions, the
+       closing beat that a datapath reset adds in the output FIFO, and that
+       the sequencer's tracking FIFO never overflows (assumed in the slot
+       proof).
+   * - Architecture changes without a review
+     - The frequency carried between sectors, the bound on sectors in
+       flight, the ``OVERRUN`` cut on an elastic-buffer overflow, LMS and the
+       estimator's erasure rule changed the plan after its review and have
+       not had an independent review of their own.
    * - Reference model limits
-     - The model does not cover automatic banks or LMS, and it refuses a
-       read gate rise within 2,000 clocks of a datapath reset. ``NO_SLOT``,
-       ``OVERFLOW`` and refused table writes depend on output timing the model
-       cannot see, so the runner compares cut packets as prefixes.
+     - The model refuses a read gate rise within 2,000 clocks of a datapath
+       reset. ``NO_SLOT``, ``OVERFLOW`` and refused table writes depend on
+       output timing the model cannot see, so the runner compares cut
+       packets as prefixes, and ``OVERRUN`` packets by tag, status and column
+       count only.
    * - Reset false path
      - ``syn/constraint.sdc`` sets a false path from ``rst_ni`` for
        synthesis timing. It must not be used for layout, where recovery and
@@ -129,3 +202,7 @@ Weaknesses
      - The RAM wrappers assume the ASAP7 macros hold their read data across
        write and idle cycles and use active-high enables. The Liberty files
        do not state either.
+   * - Engine start after reset
+     - After a hardware reset an engine waits one 64-step slot before it
+       takes its first column. After a flush it can start at once. The
+       specification defines no start latency.

@@ -9,10 +9,12 @@ decisions with 6-bit LLRs on AXI4-Stream. Software sets it up through an APB4
 register port.
 
 ```
- afe_r0 -> ingress -+                                    +-> engine 0 -> SOVA 0 -+
- afe_r1 -> ingress -+-> timing  -> elastic -> 2D EQ -> dispatch    ...           +-> reassembly -> output -> AXI4-Stream
-                        recovery   buffer    (FIR)       +-> engine 3 -> SOVA 3 -+      FIFO
- read gate, descriptors -> sequencer (8 context slots) <-> registers (APB4, bank tables, status FIFO, irq)
+                                           +-> offset estimator -+ bank of the next segment
+ afe_r0 -> ingress -+                      |                     v                  +-> engine 0 -> SOVA 0 -+
+ afe_r1 -> ingress -+-> timing recovery ---+-> elastic -> 2D EQ + LMS -> dispatch   ...                     +-> reassembly -> output -> AXI4-Stream
+                        (interp, MM loop,      buffer   (FIR)                       +-> engine 3 -> SOVA 3 -+                 FIFO
+                         sync search)
+ read gate, descriptors -> sequencer (8 context slots) <-> registers (APB4, bank and threshold tables, status FIFO, irq)
 ```
 
 ## Features
@@ -22,32 +24,46 @@ register port.
 - Per-reader ingress with baseline and gain loops, MR asymmetry correction,
   saturation and thermal-asperity erasure flags with loop freeze.
 - One NCO and Mueller-Muller loop for both readers, cubic Farrow
-  interpolation, sync-mark search at every sample position of a clock.
+  interpolation, sync-mark search at every sample position of a clock. The
+  loop frequency carries over between the sectors of a read, and loop slips
+  are counted from the loop's excess phase.
 - 2D equalizer, 12 taps per lane and output track with 10-bit coefficients
   from a 16-entry bank table. Every segment is equalized with one bank,
   warm-up and tail included.
+- Sign-sign LMS of the equalizer coefficients per sector (`lms_en` and
+  `DET.LMS_EN`), from decision-feedback slicer errors on body columns, frozen
+  on erasures, restarted at each sector and bank change.
+- Head-offset estimator in dual-reader mode: decision-aided cross-track
+  correlation over 256-column windows, a 16-bin threshold table compared
+  without a divide, hysteresis, automatic bank per segment (`bank_auto`),
+  offset-bin histogram and final bin in the status record.
 - Four engines over 1,024-column segments with 64-column warm-up and tail,
   16-state joint trellis, 2-tap noise prediction per track from
   survivor-stored noise, modulo path metrics.
 - SOVA over a 16-column window, 6-bit LLRs, in-order reassembly, output FIFO
   with overflow handling that keeps exactly one `TLAST` per sector.
 - Sequencer with a descriptor queue, strict sector and descriptor pairing,
-  late descriptors, abandoned reads, table swaps between sectors, per-sector
-  status records and a software datapath reset.
+  late descriptors, abandoned reads, a bound of 32 sectors in flight, table
+  swaps between sectors, per-sector status records and a software datapath
+  reset that keeps every status bit already raised on the packet it cuts.
 - C register header in `sw/srdc_regs.h`.
 
 The specification is `doc/interface.rst` and the design notes are
 `doc/design.rst`. The review findings with their tests are in
-`doc/design_review.rst` and the test plan is `doc/test_plan.rst`. What does
-not work yet is listed in `doc/known_issues.rst`: the head-offset estimator
-and LMS are not built, so `bank_auto` and `lms_en` have no effect.
+`doc/design_review.rst` and the test plan, with the formal proofs and the
+coverage figures, is `doc/test_plan.rst`. What does not work yet is listed in
+`doc/known_issues.rst`. In short: offset tracking misses its target on the
+RTL and SRTR has no estimator, the first conventional sector of a read can
+lose timing lock at 0.1% frequency offset, the whole chain has an error floor
+near 1% on the testbench's plant, and the whole design misses 600 MHz by
+209 ps in the timing loop before placement.
 
 ## Running the checks
 
 The test command is
 
 ```
-make lint test elab mutants
+make lint test elab coverage formal mutants
 ```
 
 `lint` runs Verilator `-Wall` and slang on every shipped file list,
@@ -55,16 +71,22 @@ make lint test elab mutants
 equalizer, detector, sequencer and registers, timing recovery) and the
 top-level tests against the bit-exact Python model, and `elab` reads the
 whole design with Yosys and fails on a latch, a combinational loop, an
-undriven or a multiply driven net. `mutants` applies each of the 30 planted
-test bugs of `dv/mutants/mutants.tsv` to a copy of the tree and runs the test
-named for it. 28 are killed and two are waived as equivalent, each with its
-reason in the table. `.ci/run` installs the Python packages in
-`dv/requirements.txt` and runs the same command. Verilator 5.052, slang,
-Yosys with `read_slang` and Verible must be on `PATH`.
+undriven or a multiply driven net. `coverage` builds every testbench with
+Verilator coverage, runs its tests and checks line, branch and test-plan
+cover-point coverage of the RTL. `formal` runs the SymbiYosys proofs of
+`dv/formal/` and the equivalence proofs of the two waived mutants. `mutants`
+applies each of the 30 planted test bugs of `dv/mutants/mutants.tsv` to a
+copy of the tree and runs the test named for it. 28 are killed and two are
+waived as equivalent and proved so by `make formal`. `.ci/run` installs the
+Python packages in `dv/requirements.txt` and runs the same command.
+Verilator 5.052 with `verilator_coverage`, slang, Yosys with `read_slang`,
+SymbiYosys with yices and bitwuzla, and Verible must be on `PATH`.
 
 Outside CI, `make test-long` adds the long seeds of the top-level tests,
 `make fxloss` measures the fixed-point loss with the two models,
-`make offset-study` runs the head-offset estimator study, and `make synth` synthesizes and times the design.
+`make offset-study`, `make lms-study` and `make slip-study` run the float and
+model studies of the estimator, the LMS step and the slip rule, and
+`make synth` synthesizes and times the design.
 
 ## Measured results
 
@@ -73,13 +95,19 @@ placement, at the slow ASAP7 corner with ideal wires.
 
 | Target | Requirement | Measured | Target that measured it |
 | --- | --- | --- | --- |
-| Throughput, 16 back-to-back 4 KiB sectors, all modes, 0.1% offset, ready dropped 10% | no sample lost, no overflow, bit-exact | all sectors complete, no overflow, bit-exact with the model; one conventional sector (seed 17) loses timing lock and fails the testbench's bit-error check, seed 18 passes whole | `make test-top`, seed 18 in `make test-long` |
+| Throughput, 16 back-to-back 4 KiB sectors, all modes, 0.1% offset, ready dropped 10% | no sample lost, no overflow, bit-exact | all sectors complete, no overflow, bit-exact with the model, every sector within the testbench's bit-error limits on seeds 17, 18, 25 and 26 (conventional 4.0% to 4.1%, SRTR 5.0% to 5.3%, dual-reader 1.0%) | `make test-top`, seeds 18, 25 and 26 in `make test-long` |
 | Latency, last sample to LLR | at most 1,800 clocks | 1,138 clocks worst | `make test-top` |
-| Fixed-point loss at BER 1e-3, dual-reader | at most 0.3 dB | -0.07 dB (22.61 dB against 22.68 dB), on column-synchronous samples | `make fxloss` |
-| Offset tracking, one bin in 2,048 columns | 95% of 200 steps | estimator not built; float study 98.5% dual-reader (one seed), 6% SRTR | `make offset-study` |
-| Asperity relock | within 512 columns | 64 to 192 columns after the erased run (dual-reader, 30 dB, 64 and 256 samples) | `make test-top` (`asperity_relock`) |
-| Clock | 600 MHz | every unit meets it alone, worst +106 ps in the engine's ACS loop; whole-design run not finished | `make synth` per unit |
-| Size | | about 1.15 M cells and 181,000 um2 with 59 macros, summed over units; each engine about 187,000 cells | `make synth` per unit |
+| Fixed-point loss at BER 1e-3, dual-reader | at most 0.3 dB | -0.07 dB (22.61 dB against 22.68 dB) on column-synchronous samples; the whole chain from ADC samples at 0.1% offset does not reach 1e-3 in either model (floor near 1%), 0.00 dB apart at BER 2e-2 | `make fxloss` |
+| Offset tracking, one bin in 2,048 columns | 95% of 200 steps | dual-reader RTL 56.0% of 200 steps (missed); float study 98.5% with ideal sampling, 58% with the fixed-point front end; SRTR makes no decision | `make test-long` (`offset_track` seed 28), `make offset-study` |
+| Timing lock, 32,768-column sectors at +/-0.1% | the float model's error level | SRTR 8 of 8, dual-reader 8 of 8, conventional 6 of 8 (the first sector of a read can lose lock) | `make test-top` (`lock_hold`) |
+| Asperity relock | within 512 columns | 18 dB, 0.1% offset: SRTR 0 columns, dual-reader 0 to 64 mid-sector but 576 after an asperity at column 0, conventional not judged (lock lost); 30 dB without offset: dual-reader 64 to 320 | `make test-top` (`asperity_relock`, `asperity_relock_all`) |
+| Loop slips | clean sectors count none, a forced slip counts | 0 in 28 clean carried sectors (peak 0.18 of a recovered sample against a threshold of 0.27), 8 of 8 forced 0.55-column jumps counted | `make slip-study`, `make test-top` (`slip`) |
+| LMS, dual-reader 18 dB, head between bins | does not raise the bit-error rate | 7.29e-3 to 7.17e-3 half a bin off, 1.01e-2 to 9.10e-3 six and a half bins off (131,072 bits per point) | `make lms-study` |
+| Empty-sector flood behind a held output | every packet once, in order, with its status | 55 packets (47 slotless) in order with their records, descriptor port closed at 32 in flight | `make test-top` (`empty_flood`) |
+| RTL coverage | 90% of lines and branches, every cover point | 99.0% of line points, 98.9% of branch points, 39 of 39 cover points | `make coverage` |
+| Formal proofs | every proof passes | 20 of 20 runs as expected (each proof passes, each control fails) | `make formal` |
+| Clock | 600 MHz | whole design (before the estimator, LMS and slip counter): -208.8 ps on 45 endpoints in the timing loop's gain selection, ACS loop +111.7 ps, decision to candidates +600.2 ps; estimator alone +145.7 ps (the flow's synthesis and timing steps with `SRDC_TOP=srdc_offset_est`), LMS alone +203 ps (`SRDC_TOP=srdc_eq_lms`) | `make synth` |
+| Size | | whole design 1.14 M cells and 181,000 um2 with 59 macros (before the estimator and LMS); each engine about 184,000 cells; estimator about 31,000 and LMS about 43,000 cells alone | `make synth` |
 
 ## Layout
 
