@@ -41,6 +41,11 @@ UNITS = {
         "test": "sh dv/eq/run.sh",
         "filelist": "rtl/srdc_eq2d.f",
     },
+    "lms": {
+        "files": ["srdc_eq_lms.sv"],
+        "test": "sh dv/eq/run.sh",
+        "filelist": "rtl/srdc_eq2d.f",
+    },
     "seqregs": {
         "files": ["srdc_sequencer.sv", "srdc_regs.sv", "srdc_sector_counters.sv"],
         "test": "sh dv/seqregs/run.sh",
@@ -315,6 +320,7 @@ def main():
     parser.add_argument("--seed", default="srdc-mutants-1", help="seed of the shuf random source")
     parser.add_argument("--add", action="store_true", help="add rows to the existing table")
     parser.add_argument("--enabled", default="", help="comma-separated units whose own tests pass")
+    parser.add_argument("--units", default="", help="comma-separated units to draw from (default: all)")
     args = parser.parse_args()
 
     rows = []
@@ -325,7 +331,8 @@ def main():
         rows = read_table()
     taken = {(r["file"], r["old"].strip()) for r in rows}
     enabled = set(filter(None, args.enabled.split(",")))
-    unknown = enabled - set(UNITS)
+    units = set(filter(None, args.units.split(","))) or set(UNITS)
+    unknown = (enabled | units) - set(UNITS)
     if unknown:
         print("unknown units: " + " ".join(sorted(unknown)))
         return 1
@@ -334,6 +341,8 @@ def main():
     pool = {"control": [], "data": []}
     found = {}
     for unit, info in UNITS.items():
+        if unit not in units:
+            continue
         for name in info["files"]:
             path = "rtl/" + name
             with open(os.path.join(ROOT, path)) as f:
