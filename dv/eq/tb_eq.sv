@@ -251,6 +251,7 @@ module tb_eq;
         ctx[slot].desc.bank_init = BankW'(bank_init);
         ctx[slot].table_copy = 1'(copy);
         ctx[slot].det.llr_shift = LlrShiftW'(llr_shift);
+        ctx[slot].det.lms_en = 1'b1;
         ctx[slot].fe.sync_pattern = SyncPatW'(sync_pattern);
         ctx[slot].desc.lms_en = 1'(lms_en);
         bank_flip[slot] = 1'(flip);

@@ -27,6 +27,7 @@ BINARIES = {
     "detector": "build/detector/*/obj/Vtb",
     "engine": "build/engine/obj/srdc_engine_tb",
     "eq2d": "build/eq/obj/tb_eq",
+    "lms": "build/eq/obj/tb_eq",
     "seqregs": "build/seqregs/obj/srdc_seqregs_tb",
     "frontend": "build/frontend/obj/Vtb",
 }
