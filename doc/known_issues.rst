@@ -111,6 +111,11 @@ do not fail the run.
    * - ``offset_track`` seeds 27 and 28 (``make test-top``, ``make
        test-long``)
      - Offset tracking, see above.
+   * - ``lms`` seed 29 (``make test-top``)
+     - The read of ``lms`` with ``DET.LMS_EN`` clear. Its conventional sector
+       decodes 5.2% bit errors against the testbench's 5% limit for
+       conventional sectors. The output matches the model, which keeps the
+       table coefficients. See "Bit error rate near the testbench's limits".
    * - ``make offset-study``
      - Exits 1 because SRTR misses the offset-tracking target.
    * - ``make fxloss``
@@ -139,6 +144,11 @@ Weaknesses
        carried run counts whether or not the data slip, and the margins are
        1.5 times below and 1.33 times above the threshold
        (``make slip-study``).
+   * - Bit error rate near the testbench's limits
+     - Conventional sectors decode 4.0% to 5.2% bit errors on the testbench's
+       plant at 30 dB against its 5% limit, and dual-reader sectors up to
+       about 2% against its 2% limit, so a sector can fail the limit on one
+       seed and pass on another. The error floor above is the main cause.
    * - Erasures on clean data
      - The ADC clips about 0.2% of data samples at the testbench's ADC gain,
        and each clipped sample erases several columns, 0.5% to 1.3% of every

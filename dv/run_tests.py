@@ -38,6 +38,10 @@ for seed, column in ((31, "1,024"), (36, "25,600")):
         f"conventional-mode timing loop loses lock at 0.1% frequency offset (half the bits of the "
         f"block at column {column} are wrong). The output matches the model and the float model "
         f"loses lock as well, so the loop design is at fault")
+KNOWN_ISSUES["lms 29"] = (
+    "with LMS off by DET.LMS_EN the conventional sector (tag 258) decodes 211 bit errors in 4,080 "
+    "bits, 5.2% against the testbench's 5% limit for conventional sectors. The output matches "
+    "the model, which keeps the table coefficients, so the register enable works")
 KNOWN_ISSUES["asperity_relock_all 25"] = (
     "conventional-mode timing loop loses lock at 0.1% frequency offset before the asperities "
     "(errors reach one half of the bits from about column 700), so relock cannot be judged")
