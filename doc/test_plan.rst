@@ -465,8 +465,8 @@ and decode banks are ``slot_q``, ``slot_q - 1`` and ``slot_q - 3``. Its
 control run only shows that the banks are written, since a bank read needs
 three slots of 64 steps first.
 
-``make formal`` also runs ``dv/mutants/equiv/prove.py``, which proves the
-two waived mutants of the mutant table equivalent. M13 is proved on
+``make formal`` also runs ``dv/mutants/equiv/prove.py``, which proves four
+mutants of the mutant table equivalent. M13 is proved on
 ``srdc_engine`` with abc pdr. M28 (``found_q`` reset to 1 in
 ``srdc_col_assembly``) is proved on a miter of the original and the mutated
 module at full size, by k-induction with smtbmc yices at depth 1. The miter
@@ -478,6 +478,63 @@ control puts the same fault on the clear at the run start and must fail,
 which it does on the outputs at step 3. ``prove.py --controls`` runs every
 control. ``make formal`` fails when a row of the mutant table is waived
 without an equivalence proof in the runner's list.
+
+M33 and M34 set ``l2_valid_q`` and ``l4_valid_q`` of ``srdc_eq_lms`` at
+reset. A stray valid flag can let the unit write one update from stale
+pipeline registers into a slot, and M33 can also leave a stale slicer state.
+Neither reaches ``coef_o``, because the first beat into the window after a
+reset is a first segment's sos beat, which restarts the working copy and
+clears every slot before any update is applied. The miter
+(``dv/mutants/equiv/lms_miter.sv``) runs the original and the mutated unit
+at full size (the unit has no parameters of its own) from reset, with the
+same contents in every register without a reset. It assumes the following
+of the equalizer around the unit:
+
+* The first non-empty beat into the window after a reset or a flush is the
+  sos beat of a sector's first segment, because a flush ends every sector
+  in flight.
+* The first FIR output beat after a reset or a flush carries ``sos``.
+* For M33 only, no beat enters the window in the first two clocks after
+  reset. The sequencing needs a sector record, a segment wait and a token
+  register first, so the earliest beat comes in the fifth clock. Without
+  this, a stray update could be written after the first beat has already
+  cleared the slots.
+
+Besides ``coef_o``, the miter checks as invariants that the working copy and
+every datapath register match, that a valid flag differs only in its own
+clock after reset, that the late stages and the slicer state may differ only
+until the first beat has passed them, and that an extra slot flag exists
+only while no beat has entered since reset. Both proofs close by
+k-induction with smtbmc bitwuzla at depth 1 (yices did not finish the
+induction step within minutes).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Run
+     - Result
+     - Note
+   * - M33 proof
+     - PASS, 228 s
+     - k-induction, depth 1
+   * - M34 proof
+     - PASS, 63 s
+     - k-induction, depth 1, without the two-clock assumption
+   * - M33 control
+     - FAIL at step 5, 37 s
+     - drops the two-clock assumption
+   * - M34 control
+     - FAIL at step 3, 25 s
+     - drops the first-beat assumption
+
+The controls check ``coef_o`` and also the working copy at full precision,
+because one stray update moves it by at most four of its six fraction bits
+and can take many beats to reach ``coef_o``. The times are those of one
+``prove.py --controls M33 M34`` run (5 minutes 56 seconds in all) on a
+shared machine. Both rows stay enabled and survive in ``make mutants``,
+because the mutant table may hold at most two waived rows and M13 and M28
+already take them.
 
 A whole ``make formal`` took 3 minutes 10 seconds on two cores in the last
 run, most of it in the M13 proof. Not yet proved: that the reassembly

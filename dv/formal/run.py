@@ -28,8 +28,8 @@ PROOFS = {
     "srdc_reassembly.sby": {"proof": "PASS", "control": "FAIL"},
 }
 
-# Waived rows of the mutant table, each proved equivalent by prove.py
-WAIVERS = ["M13", "M28"]
+# Rows of the mutant table proved equivalent by prove.py. Every waived row must be here.
+WAIVERS = ["M13", "M28", "M33", "M34"]
 
 # Wrappers linted by Verilator with their concurrent assertions, and the RTL each one needs
 WRAPPERS = {

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Prove the waived mutants equivalent with SymbiYosys (M13 and M28)."""
+"""Prove surviving mutants equivalent with SymbiYosys (M13, M28, M33 and M34)."""
 
 import argparse
 import os
@@ -40,17 +40,22 @@ def m13_prepare(row):
     (WORK / "srdc_engine.sv").write_text("\n".join(lines))
 
 
+def mutant_line(row, lines):
+    """The line run.py mutates: the nearest one to the recorded line that carries the old text."""
+    recorded = int(row["line"])
+    matches = sorted((abs(i + 1 - recorded), i) for i, text in enumerate(lines) if text.strip() == row["old"])
+    if not matches or (len(matches) > 1 and matches[0][0] == matches[1][0]):
+        sys.exit(f"{row['id']}: no single line of {row['file']} reads '{row['old']}'")
+    return matches[0][1]
+
+
 def m28_prepare(row):
     """Write the mutant and a control copy of the column assembly under their own module name."""
     lines = (ROOT / row["file"]).read_text().split("\n")
 
-    # The mutant as run.py applies it, on the nearest line that carries the old text
-    recorded = int(row["line"])
-    matches = sorted((abs(i + 1 - recorded), i) for i, text in enumerate(lines) if text.strip() == row["old"])
-    if not matches or (len(matches) > 1 and matches[0][0] == matches[1][0]):
-        sys.exit(f"M28: no single line of {row['file']} reads '{row['old']}'")
+    # The mutant as run.py applies it
     mutant = list(lines)
-    replace_line(mutant, matches[0][1], row["new"])
+    replace_line(mutant, mutant_line(row, lines), row["new"])
 
     # The same fault on the clear at the run start must be caught, or the miter proves nothing
     control = list(lines)
@@ -62,7 +67,16 @@ def m28_prepare(row):
         (WORK / f"srdc_col_assembly_{name}.sv").write_text("\n".join(text))
 
 
-# Per mutant: the proof files, how to prepare the copies, and the status sby must report per task
+def lms_prepare(row):
+    """Write the mutant copy of the LMS unit under its own module name."""
+    lines = (ROOT / row["file"]).read_text().split("\n")
+    replace_line(lines, mutant_line(row, lines), row["new"])
+    lines[only_line(lines, "module srdc_eq_lms")] = "module srdc_eq_lms_mutant"
+    (WORK / f"srdc_eq_lms_{row['id'].lower()}.sv").write_text("\n".join(lines))
+
+
+# Per mutant: the proof files, how to prepare the copies, and the status sby must report per task,
+# the proof first
 PROOFS = {
     "M13": {
         "sby": "l2_reset.sby",
@@ -75,6 +89,18 @@ PROOFS = {
         "files": ["m28_miter.sv"],
         "prepare": m28_prepare,
         "tasks": {"proof": "PASS", "control": "FAIL"},
+    },
+    "M33": {
+        "sby": "lms_valid_reset.sby",
+        "files": ["lms_miter.sv"],
+        "prepare": lms_prepare,
+        "tasks": {"m33": "PASS", "m33_control": "FAIL"},
+    },
+    "M34": {
+        "sby": "lms_valid_reset.sby",
+        "files": ["lms_miter.sv"],
+        "prepare": lms_prepare,
+        "tasks": {"m34": "PASS", "m34_control": "FAIL"},
     },
 }
 
@@ -112,8 +138,11 @@ def main():
         proof = PROOFS[mutant]
         proof["prepare"](rows[mutant])
         for name in [proof["sby"]] + proof["files"]:
-            shutil.copy(HERE / name, WORK / name)
-        tasks = list(proof["tasks"]) if args.controls else ["proof"]
+            # make formal may run two proofs that share a file, so swap it in whole
+            temporary = WORK / f".{name}.{os.getpid()}"
+            shutil.copy(HERE / name, temporary)
+            os.replace(temporary, WORK / name)
+        tasks = list(proof["tasks"]) if args.controls else list(proof["tasks"])[:1]
         for task in tasks:
             status = run_task(proof["sby"], task)
             expected = proof["tasks"][task]
