@@ -504,9 +504,9 @@ Besides ``coef_o``, the miter checks as invariants that the working copy and
 every datapath register match, that a valid flag differs only in its own
 clock after reset, that the late stages and the slicer state may differ only
 until the first beat has passed them, and that an extra slot flag exists
-only while no beat has entered since reset. Both proofs close by
-k-induction with smtbmc bitwuzla at depth 1 (yices did not finish the
-induction step within minutes).
+only while no beat has entered since the last reset or flush. Both proofs
+close by k-induction with smtbmc bitwuzla at depth 1 (yices had not
+finished the induction step after three minutes).
 
 .. list-table::
    :header-rows: 1
@@ -536,8 +536,10 @@ shared machine. Both rows stay enabled and survive in ``make mutants``,
 because the mutant table may hold at most two waived rows and M13 and M28
 already take them.
 
-A whole ``make formal`` took 3 minutes 10 seconds on two cores in the last
-run, most of it in the M13 proof. Not yet proved: that the reassembly
+A whole ``make formal`` took 4 minutes 44 seconds on two cores in the last
+run, most of it in the M33 and M13 proofs. In that run the sequencer proof
+and the Verilator lint of the sequencer and output FIFO wrappers failed,
+because the wrappers do not connect ports that the RTL has gained since. Not yet proved: that the reassembly
 pushes the words of the records in dispatch order, and the dispatcher's
 side of the assumptions above.
 
