@@ -133,6 +133,22 @@ processed with the new sector's mode and gains. A reset, an abort or a
 descriptor with ``last`` clears it, since the next read may be on another
 track.
 
+A run hands its own integrator on only after it has reached the first
+narrow gear (8 times ``acq_len`` clocks of errors). Before that the wide
+tracking gains leave the integrator noisy. In back-to-back dual-reader
+sectors of 1,100 columns, one sector that took such an integrator over had
+48 bit errors in 2,200 bits instead of 32. A short run therefore passes on the value it started
+from, so the estimate of the last long run travels through it unchanged.
+
+The loop works out its gains one clock ahead. The run index of the next
+clock and the configuration give the acquisition and hold flags, the gear
+and both shift amounts, and the conventional-mode mask of weak terms, all
+into registers. The error clock then has only the term sum and a barrel
+shift in front of ``prop_q`` and ``integ_step_q``. The configuration used
+there is one clock old, which matters only for the last errors of the
+previous run after the next run has started at the input, and the loop
+drops that work at the run start.
+
 Slips are found from inside the loop. We add up, clock by clock, how far the
 NCO step differs from a slow trend of the integrator (a one-pole filter of
 about 1,000 clocks), with a leak of about the same length, and count a slip

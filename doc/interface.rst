@@ -1562,6 +1562,18 @@ context is valid when it starts has ``qn = qe + 21`` and takes ``I`` after
 the error of clock ``qe + 2``. The later errors of the previous run are
 still in the pipeline at that point and do not reach the new run.
 
+The previous run passes its own ``I`` on only if clock ``m`` lies in its
+first narrow gear or later, ``m - qv' >= 8 * acq_len'``, where ``qv'`` and
+``acq_len'`` are that run's own. Otherwise the new run starts from the
+integrator that the previous run started from (0 if that run started from
+0). For example, with ``acq_len`` 96 the taken clock must be at least 768
+clocks into the previous run. A short sector ends while the wide tracking
+gains still act, and its integrator then carries more noise than frequency.
+With back-to-back dual-reader sectors of 1,100 columns at the minimum
+preamble, handing that integrator on raised the bit errors of one sector
+from 32 to 48 in 2,200 bits. With the rule a short sector neither improves
+nor spoils the carried estimate.
+
 We carry the frequency because the preamble is too short to learn it. A
 sector that starts 82 samples into a 256-column preamble has about 56 clocks
 of preamble, and with the 12-clock loop delay the phase pull-in uses most of
@@ -1781,9 +1793,13 @@ the values before the update:
    Y     = Y + floor(D / 2^10)
    D     = Im - Y
 
-``carried`` is set for a run that takes the integrator of the previous run
-over (see "Frequency carried between sectors") and has the same
-``nco_step`` as that run. The ``small`` test re-arms the counter, so an
+``carried`` is set for a run that takes a learned integrator over (see
+"Frequency carried between sectors") and has the same ``nco_step`` as the
+previous run. The integrator is learned when the previous run passes its own
+``I`` on. When the previous run was too short and passes its start value on,
+the new run inherits that run's ``carried``. A short first sector of a read
+therefore passes 0 on, and the runs after it do not count slips until a run
+that started from 0 has reached its first narrow gear. The ``small`` test re-arms the counter, so an
 excursion counts once even though ``X`` only decays back over about
 ``2^slip_len`` clocks. Slips count up to ``qe`` (or ``qa - 1``)
 and, for a sector with a slot, every slip pulses ``slip_o`` with

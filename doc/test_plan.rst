@@ -70,7 +70,8 @@ Unit testbenches
        and before the mark, restart right after an abort, late context, no
        slot and retire, asperities on the used and on the unused reader,
        phase step, resets. Every back-to-back pair checks the loop
-       integrator handed from one sector to the next. ``slip`` jumps the
+       integrator handed from one sector to the next, including the start
+       value that a run short of the first narrow gear hands on. ``slip`` jumps the
        phase by 0.55 of a column in the data of the second of two sectors,
        which takes the integrator over, and expects at least one counted
        slip there and none in the first.
@@ -108,7 +109,9 @@ that a segment stream keeps one bank.
      - Output ready held low for long stretches across sector ends.
    * - ``short_sectors``, ``min_sectors``
      - 1,100-column sectors at the minimum preamble, and the shortest
-       guaranteed sector followed by a shorter one.
+       guaranteed sector followed by a shorter one. These runs end before
+       the first narrow gear, so each hands on the integrator it started
+       from.
    * - ``sync_miss``
      - A destroyed first sync mark in back-to-back sectors, and one between
        good sectors.

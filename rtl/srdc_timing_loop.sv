@@ -5,9 +5,9 @@
 // the error into the NCO step, acquisition gains first and tracking gains
 // after acq_len clocks, and the step is clamped to at least one sample so no
 // clock needs a fifth instant. The error of clock m sets the step of clock
-// m + 12. The integrator carries over to the next sector of a read. A loop
-// slip is counted when the loop's phase moves too far from the slow trend of
-// its own integrator.
+// m + 12. The integrator carries over to the next sector of a read once the
+// run has reached its first narrow gear. A loop slip is counted when the
+// loop's phase moves too far from the slow trend of its own integrator.
 module srdc_timing_loop
   import srdc_pkg::*;
   import srdc_fe_pkg::*;
@@ -55,7 +55,7 @@ module srdc_timing_loop
   logic signed [TermW-1:0] term_d[SamplesPerClk];
   logic signed [TermW-1:0] term1_d[SamplesPerClk];
   logic [SamplesPerClk-1:0] have_prev;
-  logic [SamplesPerClk-1:0] weak_d, weak_q;
+  logic [SamplesPerClk-1:0] weak_d;
 
   // In dual-reader mode the decision of one reader is the sign of 4 y - y_other,
   // which removes most of the other detected track from it. Slicing the raw
@@ -108,13 +108,12 @@ module srdc_timing_loop
   // Clock error, gains and shifted terms
   logic signed [TermW-1:0] term_q [SamplesPerClk];
   logic signed [TermW-1:0] term1_q[SamplesPerClk];
-  logic live_q, dual_q, conv_q, first_q, fresh_q, frozen_q, same_step_q;
+  logic live_q, dual_q, first_q, fresh_q, frozen_q, same_step_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       live_q <= 1'b0;
       dual_q <= 1'b0;
-      conv_q <= 1'b0;
       first_q <= 1'b0;
       fresh_q <= 1'b0;
       frozen_q <= 1'b0;
@@ -122,7 +121,6 @@ module srdc_timing_loop
     end else if (flush_i) begin
       live_q <= 1'b0;
       dual_q <= 1'b0;
-      conv_q <= 1'b0;
       first_q <= 1'b0;
       fresh_q <= 1'b0;
       frozen_q <= 1'b0;
@@ -130,7 +128,6 @@ module srdc_timing_loop
     end else begin
       live_q <= run_i;
       dual_q <= dual_i;
-      conv_q <= conv_i;
       first_q <= run_start_i;
       fresh_q <= run_start_i && fresh_i;
       frozen_q <= |(valid_i & erase_i);
@@ -140,31 +137,25 @@ module srdc_timing_loop
 
   always_ff @(posedge clk_i) begin
     term_q  <= term_d;
-    weak_q  <= weak_d;
     term1_q <= term1_d;
   end
 
   logic signed [ErrW-1:0] err_sum, err_use;
-  logic [RunW-1:0] run_clk_q, run_idx;
-  logic acquiring, phase_only, gear1, gear2;
-  logic [3:0] kp_shift, ki_shift, trk_kp, trk_ki;
+  logic [RunW-1:0] run_clk_q, run_idx, run_inc, idx_next;
+  logic acq_next, hold_next, gear1_next, gear2_next;
+  logic acquiring_q, phase_only_q, gear1_q;
+  logic [3:0] kp_next, ki_next, kp_shift_q, ki_shift_q, trk_kp, trk_ki;
   logic signed [SumW-1:0] prop_term;
   logic signed [IntegW+1:0] integ_shifted, integ_step;
 
   logic signed [ErrW:0] term_total;
-  logic gate_weak;
-
-  // In conventional mode the terms of samples near zero carry most of the detector noise,
-  // because their slicer decisions are often wrong. Once acquisition is over we drop every
-  // term with a sample below half the slicer level. The preamble is acquired without this
-  // gate, because near the wrong phase it would drop the terms that pull the loop in.
-  assign gate_weak = conv_q && !acquiring;
+  logic [SamplesPerClk-1:0] drop_q;
 
   // Both readers' terms are halved together, so the error keeps the scale of one reader
   always_comb begin
     term_total = '0;
     for (int j = 0; j < SamplesPerClk; j++) begin
-      if (!(gate_weak && weak_q[j])) begin
+      if (!drop_q[j]) begin
         term_total += (ErrW + 1)'(term_q[j]);
       end
       term_total += (ErrW + 1)'(term1_q[j]);
@@ -174,30 +165,63 @@ module srdc_timing_loop
   assign err_sum = dual_q ? ErrW'(term_total >>> 1) : ErrW'(term_total);
   assign err_use = (live_q && !frozen_q) ? err_sum : '0;
   assign run_idx = first_q ? '0 : run_clk_q;
-  assign acquiring = run_idx < RunW'(cfg_i.acq_len);
-  assign phase_only = run_idx < RunW'(cfg_i.acq_len >> 1);
+  assign run_inc = (&run_idx) ? run_idx : run_idx + 1'b1;
+
+  // Gains of the next clock
+  // The run phase and the shift amounts are set one clock ahead, so the error clock only sees
+  // registers. They use cfg_i one clock early. cfg_i changes only with a run start at the input,
+  // well ahead of that run's first error, and the loop's work on the previous run's last errors
+  // in between is dropped at the run start.
+  assign idx_next = (flush_i || run_start_i) ? '0 : live_q ? run_inc : run_clk_q;
+  assign acq_next = idx_next < RunW'(cfg_i.acq_len);
+  assign hold_next = idx_next < RunW'(cfg_i.acq_len >> 1);
 
   // Tracking gears, narrower at 8 and 32 times the acquisition length
-  assign gear1 = run_idx >= (RunW'(cfg_i.acq_len) << Gear1Shift);
-  assign gear2 = run_idx >= (RunW'(cfg_i.acq_len) << Gear2Shift);
+  assign gear1_next = idx_next >= (RunW'(cfg_i.acq_len) << Gear1Shift);
+  assign gear2_next = idx_next >= (RunW'(cfg_i.acq_len) << Gear2Shift);
 
   always_comb begin
     logic [4:0] kp_sum, ki_sum;
-    kp_sum = 5'(cfg_i.trk_kp_shift) + 5'(gear1) + 5'(gear2);
-    ki_sum = 5'(cfg_i.trk_ki_shift) + (5'(gear1) << 1) + (5'(gear2) << 1);
+    kp_sum = 5'(cfg_i.trk_kp_shift) + 5'(gear1_next) + 5'(gear2_next);
+    ki_sum = 5'(cfg_i.trk_ki_shift) + (5'(gear1_next) << 1) + (5'(gear2_next) << 1);
     trk_kp = kp_sum[4] ? 4'd15 : kp_sum[3:0];
     trk_ki = ki_sum[4] ? 4'd15 : ki_sum[3:0];
   end
 
-  assign kp_shift = acquiring ? cfg_i.acq_kp_shift : trk_kp;
-  assign ki_shift = acquiring ? cfg_i.acq_ki_shift : trk_ki;
-  assign prop_term = (SumW'(err_use) <<< PropScale) >>> kp_shift;
-  assign integ_shifted = ((IntegW + 2)'(err_use) <<< IntegScale) >>> ki_shift;
-  assign integ_step = phase_only ? '0 : integ_shifted;
+  assign kp_next = acq_next ? cfg_i.acq_kp_shift : trk_kp;
+  assign ki_next = acq_next ? cfg_i.acq_ki_shift : trk_ki;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acquiring_q <= 1'b0;
+      phase_only_q <= 1'b0;
+      gear1_q <= 1'b0;
+      kp_shift_q <= '0;
+      ki_shift_q <= '0;
+    end else begin
+      acquiring_q <= acq_next;
+      phase_only_q <= hold_next;
+      gear1_q <= gear1_next;
+      kp_shift_q <= kp_next;
+      ki_shift_q <= ki_next;
+    end
+  end
+
+  // In conventional mode the terms of samples near zero carry most of the detector noise,
+  // because their slicer decisions are often wrong. Once acquisition is over we drop every
+  // term with a sample below half the slicer level. The preamble is acquired without this
+  // gate, because near the wrong phase it would drop the terms that pull the loop in.
+  always_ff @(posedge clk_i) begin
+    drop_q <= (conv_i && !acq_next) ? weak_d : '0;
+  end
+
+  assign prop_term = (SumW'(err_use) <<< PropScale) >>> kp_shift_q;
+  assign integ_shifted = ((IntegW + 2)'(err_use) <<< IntegScale) >>> ki_shift_q;
+  assign integ_step = phase_only_q ? '0 : integ_shifted;
 
   logic signed [  SumW-1:0] prop_q;
   logic signed [IntegW+1:0] integ_step_q;
-  logic first_loop_q, slip_count_q, slip_acq_q, carried_q, carried;
+  logic first_loop_q, slip_count_q, slip_acq_q, carried_q, carried, carry_learned_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -214,19 +238,19 @@ module srdc_timing_loop
       carried_q <= 1'b0;
     end else begin
       if (live_q) begin
-        run_clk_q <= (&run_idx) ? run_idx : run_idx + 1'b1;
+        run_clk_q <= run_inc;
       end
       first_loop_q <= first_q;
-      slip_count_q <= live_q && carried && !acquiring && (cfg_i.slip_len != '0);
-      slip_acq_q <= acquiring;
+      slip_count_q <= live_q && carried && !acquiring_q && (cfg_i.slip_len != '0);
+      slip_acq_q <= acquiring_q;
       carried_q <= carried;
     end
   end
 
-  // Slips are counted only in a run that took the integrator over at the same nco_step. A run
-  // that learns a 0.1% offset from zero moves its phase against the trend by more than a
+  // Slips are counted only in a run that took a learned integrator over at the same nco_step. A
+  // run that learns a 0.1% offset from zero moves its phase against the trend by more than a
   // sample, and one that starts after a change of nco_step by about a fifth of a sample.
-  assign carried = first_q ? !fresh_q && same_step_q : carried_q;
+  assign carried = first_q ? !fresh_q && same_step_q && carry_learned_q : carried_q;
 
   always_ff @(posedge clk_i) begin
     prop_q <= prop_term;
@@ -236,7 +260,8 @@ module srdc_timing_loop
   // Integrator and step. A run takes over the integrator as it was when the run started at the
   // input, before the last errors of the previous run, which are still in flight then, are
   // integrated with the new sector's mode and gains.
-  logic signed [IntegW-1:0] integ_q, integ_use, carry_q, start_q;
+  logic signed [IntegW-1:0] integ_q, integ_use, carry_q, start_q, integ0_q;
+  logic settle_step_q, settled_q;
   logic signed [IntegW+1:0] integ_sum;
   logic signed [SumW-1:0] step_sum, step_sum_q;
 
@@ -244,13 +269,33 @@ module srdc_timing_loop
   assign integ_sum = (IntegW + 2)'(integ_use) + integ_step_q;
   assign step_sum  = SumW'({1'b0, cfg_i.nco_step}) + SumW'(integ_use >>> 8) + prop_q;
 
+  // A run passes its own integrator on only once it has reached the first narrow gear. A shorter
+  // run has not settled its frequency estimate yet and passes on the integrator it started from.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      settle_step_q <= 1'b0;
+      settled_q <= 1'b0;
       carry_q <= '0;
+      carry_learned_q <= 1'b0;
+      integ0_q <= '0;
     end else if (flush_i) begin
+      settle_step_q <= 1'b0;
+      settled_q <= 1'b0;
       carry_q <= '0;
-    end else if (take_i) begin
-      carry_q <= integ_q;
+      carry_learned_q <= 1'b0;
+      integ0_q <= '0;
+    end else begin
+      if (live_q) begin
+        settle_step_q <= gear1_q;
+      end
+      settled_q <= settle_step_q;
+      if (take_i) begin
+        carry_q <= settled_q ? integ_q : integ0_q;
+        carry_learned_q <= settled_q || carried_q;
+      end
+      if (first_loop_q) begin
+        integ0_q <= start_q;
+      end
     end
   end
 
@@ -309,7 +354,7 @@ module srdc_timing_loop
   logic signed [DiffW-1:0] diff_q, diff_use;
   logic signed [DevW-1:0] dev_q, dev_use;
   logic signed [SlipW-1:0] excess_q, excess_use, excess_next, thresh;
-  logic [3:0] leak;
+  logic [3:0] leak_q;
   logic armed_q, armed_use, over, under, slip_d;
 
   // A run starts from a zero excess and a trend equal to the integrator it starts with
@@ -319,12 +364,18 @@ module srdc_timing_loop
   assign excess_use = first_loop_q ? '0 : excess_q;
   assign armed_use = first_loop_q || armed_q;
 
-  assign leak = (cfg_i.slip_len > LeakMax) ? LeakMax[3:0] : cfg_i.slip_len[3:0];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leak_q <= '0;
+    end else begin
+      leak_q <= (cfg_i.slip_len > LeakMax) ? LeakMax[3:0] : cfg_i.slip_len[3:0];
+    end
+  end
   assign thresh = SlipW'(cfg_i.slip_thresh) <<< SlipUnit;
 
   // Two compares in parallel keep the magnitude out of the path
-  assign over = (excess_use > thresh) || (excess_use < -thresh);
-  assign under = (excess_use <= (thresh >>> 1)) && (excess_use >= -(thresh >>> 1));
+  assign over   = (excess_use > thresh) || (excess_use < -thresh);
+  assign under  = (excess_use <= (thresh >>> 1)) && (excess_use >= -(thresh >>> 1));
   assign slip_d = slip_count_q && armed_use && over;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -348,7 +399,7 @@ module srdc_timing_loop
 
   // The shift stays in a signed expression of its own. Next to the unsigned '0 of the hold it
   // would turn into a logical shift.
-  assign excess_next = excess_use + SlipW'(dev_use) - (excess_use >>> leak);
+  assign excess_next = excess_use + SlipW'(dev_use) - (excess_use >>> leak_q);
 
   // The integrator difference, the trend and the excess each take their own stage
   always_ff @(posedge clk_i) begin

@@ -762,12 +762,16 @@ def sync_word(bits, k, srtr):
 
 def carry_integ(fe, next_run):
     """Loop integrator that a run starting in sector clock next_run (of the
-    sector fe) takes over, or None if that sector's run ended early."""
+    sector fe) takes over and whether it was learned at the run's nco_step,
+    or None if that sector's run ended early."""
     if not fe.get("complete") or fe["qe"] is None:
         return None
     last = min(fe["qe"] + RUN_TAIL, next_run - CARRY_LAG)
     known = [c for c in fe["learned"] if c <= last]
-    return fe["learned"][max(known)] if known else fe["integ0"]
+    # A run that has not reached the first narrow gear passes its own start value on
+    if known and max(known) - fe["qv"] >= 8 * fe["acq_len"]:
+        return fe["learned"][max(known)], True
+    return fe["integ0"], fe["carried"]
 
 
 def frontend_sector(afe, cfg, mode, length, qv=0, qa=None, integ0=0, carried=False):
@@ -925,7 +929,8 @@ def frontend_sector(afe, cfg, mode, length, qv=0, qa=None, integ0=0, carried=Fal
             loop_filter(late_q)
     tail = {c: learned[c] for c in learned if qe is not None and c > qe - 2 * LOOP_DELAY}
     trace = {"slips": slips, "excess": excess, "qe": qe, "instants": instants, "steps": steps, "errors": errors,
-             "frozen": frozen_t, "integ0": integ0, "learned": tail, "complete": complete}
+             "frozen": frozen_t, "integ0": integ0, "learned": tail, "complete": complete, "qv": qv,
+             "acq_len": cfg["acq_len"], "carried": carried}
     if ks is None:
         status |= ST_SYNC_MISS if closed or not aborted else 0
         status |= ST_TRUNCATED if aborted else 0
@@ -1208,9 +1213,9 @@ def sequence(afe, gate, descs, writes):
             valid = max(valid, last_abort + ABORT_GAP)
         sector["qv"] = valid - sector["start"]
         before = carry["sector"]
-        integ = carry_integ(before["fe"], valid - before["start"]) if before else None
-        sector["integ0"] = integ or 0
-        sector["carried"] = integ is not None and before["cfg"]["nco_step"] == sector["cfg"]["nco_step"]
+        taken = carry_integ(before["fe"], valid - before["start"]) if before else None
+        sector["integ0"] = taken[0] if taken else 0
+        sector["carried"] = bool(taken and taken[1]) and before["cfg"]["nco_step"] == sector["cfg"]["nco_step"]
         sector["fe"] = run_frontend(afe, sector)
         sector["end"] = sector["start"] + sector["fe"]["qe"] + END_LATENCY
         carry["sector"] = None if desc["last"] else sector

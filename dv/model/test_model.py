@@ -983,7 +983,8 @@ def test_loop_integrator_is_carried_within_a_read():
     gate = gate_window(2400, 100, 2350)
     descs = [descriptor(3, 1, last=0), descriptor(4, 2, last=1), descriptor(5, 3, last=1)]
     gate[1600:1700] = False
-    packets = model.sequence(afe, gate, descs, [])
+    # A short acquisition lets the first run reach the narrow gear and pass its own integrator on
+    packets = model.sequence(afe, gate, descs, [(0, 0x0110, (128 << 16) | 12)])
     first, second, third = packets
     assert first["integ0"] == 0
     assert first["fe"]["learned"]
@@ -991,12 +992,24 @@ def test_loop_integrator_is_carried_within_a_read():
     # Back to back, so the second run takes I after the error of clock qe + 2
     qn = second["start"] + second["qv"] - first["start"]
     assert qn == first["fe"]["qe"] + 21
-    expected = model.carry_integ(first["fe"], qn)
+    expected, learned = model.carry_integ(first["fe"], qn)
+    assert learned
     assert expected == first["fe"]["learned"][first["fe"]["qe"] + 2] != 0
     assert second["integ0"] == expected
+    assert second["carried"]
 
     # The second descriptor had LAST, so the next read starts from zero
     assert third["integ0"] == 0
+
+
+def test_short_run_passes_its_start_integrator_on():
+    learned = {c: 1000 + c for c in range(740, 800)}
+    fe = {"complete": True, "qe": 770, "learned": learned, "qv": 0, "acq_len": 96, "integ0": 77, "carried": False}
+
+    # The taken clock 768 is the first of the narrow gear
+    assert model.carry_integ(fe, 768 + model.CARRY_LAG) == (1768, True)
+    assert model.carry_integ(fe, 767 + model.CARRY_LAG) == (77, False)
+    assert model.carry_integ(dict(fe, carried=True), 767 + model.CARRY_LAG) == (77, True)
 
 
 def test_carried_integrator_sets_the_step_after_the_first_error():

@@ -60,6 +60,7 @@ def compare(run_dir):
     # The testbench never sets LAST, so the loop integrator runs on from sector to sector until
     # an abort or a reset
     integ = None
+    learned = False
     same_step = False
     for n, s in enumerate(sectors):
         idx = s["sector"]
@@ -71,11 +72,11 @@ def compare(run_dir):
         stop = start + (qa + 64 if qa is not None else s["end"] - start + 64)
         exp = model.frontend_sector(afe[:, start:stop, :], s["cfg"], s["mode"], s["length"],
                                     qv=s["ctx"], qa=qa, integ0=integ or 0,
-                                    carried=integ is not None and same_step)
+                                    carried=integ is not None and learned and same_step)
         integ = None
         if qa is None and n + 1 < len(sectors):
             nxt = sectors[n + 1]
-            integ = model.carry_integ(exp, nxt["start"] + nxt["ctx"] - start)
+            integ, learned = model.carry_integ(exp, nxt["start"] + nxt["ctx"] - start) or (None, False)
             same_step = nxt["cfg"]["nco_step"] == s["cfg"]["nco_step"]
         got = beats.get(idx, [])
         status = (0 if s["slot"] else ST_NO_SLOT) | exp["status"]
