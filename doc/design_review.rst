@@ -88,7 +88,7 @@ means the part is not in the design yet, and the case is in the test plan.
      - Serious
      - Each segment goes to the engine with the fewest unread columns, and a
        dispatch-order FIFO keeps the output order.
-     - Detector ``det_dr9``, top level ``short_sectors``
+     - Detector ``det_dr9``, top level ``short_sectors`` (seed 6 also checks that runs too short to reach the first narrow gear pass on the integrator they started from)
    * - DR-10
      - The noise-prediction candidate stage did not fit in one clock.
      - Serious

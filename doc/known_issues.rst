@@ -29,8 +29,11 @@ Features not built or incomplete
        60,000 cells that route in this machine's memory, so layout needs
        reduced sizes or a smaller engine.
    * - Mutants of the newest units
-     - The mutant table was drawn before the head-offset estimator, LMS and
-       the loop-slip counter existed, so none of its 30 rows lies in them.
+     - The 30 rows of the first draw lie in the units that existed then. A
+       later draw added four rows in LMS (``srdc_eq_lms``). The head-offset
+       estimator and the loop-slip counter have no mutants, because the
+       estimator has no testbench of its own and a top-level build per
+       mutant does not fit the time CI aims at.
 
 Targets missed or not measured
 ------------------------------
@@ -83,12 +86,17 @@ Targets missed or not measured
        samples halve the whole-chain rate but triple the column-synchronous
        one at 23 dB, so they are not used.
    * - 600 MHz on ASAP7
-     - The whole design was synthesized once (``make synth``, before the
-       head-offset estimator, LMS and the loop-slip counter went in). It
-       misses 600 MHz by 208.8 ps at the slow corner before placement, on 45
-       endpoints in the timing loop's gain selection. The ACS loop keeps
-       +111.7 ps and the decision-to-candidate stage +600.2 ps. The estimator
-       alone keeps +145.7 ps and the LMS alone +203 ps. No layout was run.
+     - The whole design was synthesized once (``make synth``), before the
+       head-offset estimator, LMS and the loop-slip counter went in and
+       before the timing loop's gain selection was registered. It then
+       missed 600 MHz by 208.8 ps at the slow corner before placement, on 45
+       endpoints in that gain selection, with the ACS loop at +111.7 ps and
+       the decision-to-candidate stage at +600.2 ps. The front end with the
+       registered gains now meets it alone with 14.8 ps to spare in the
+       timing loop's error clock (``make synth SRDC_FILELIST=srdc_frontend.f
+       SRDC_TOP=srdc_frontend``), the estimator alone with 145.7 ps and the
+       LMS alone with 203 ps. The whole design has not been synthesized
+       again, and no layout was run.
 
 Failing tests
 -------------
@@ -116,6 +124,13 @@ do not fail the run.
        decodes 5.2% bit errors against the testbench's 5% limit for
        conventional sectors. The output matches the model, which keeps the
        table coefficients. See "Bit error rate near the testbench's limits".
+   * - Mutants M33 and M34 (``make mutants``)
+     - Both set an LMS pipeline valid flag at reset. They survive, and
+       ``dv/mutants/equiv/prove.py`` proves them equivalent at the
+       coefficient output (k-induction, smtbmc bitwuzla, depth 1, with the
+       assumptions given in the test plan). They are not waived, because M13
+       and M28 already take the two waivers allowed, so ``dv/mutants/run.py``
+       lists them as known survivors.
    * - ``make offset-study``
      - Exits 1 because SRTR misses the offset-tracking target.
    * - ``make fxloss``

@@ -18,6 +18,9 @@ module srdc_out_fifo_formal
     input logic    [    SlotW-1:0] push_slot_i,
     input logic                    m_axis_tready_i,
     input logic                    flush_req_i,
+    input logic                    raise_i,
+    input logic    [    SlotW-1:0] raise_slot_i,
+    input status_t                 raise_status_i,
     // Picks the entry written in this clock as the tracked one
     input logic                    pick_i
 );
@@ -51,6 +54,9 @@ module srdc_out_fifo_formal
       .push_status_i     (push_status_i),
       .push_has_slot_i   (push_has_slot_i),
       .push_slot_i       (push_slot_i),
+      .raise_i           (raise_i),
+      .raise_slot_i      (raise_slot_i),
+      .raise_status_i    (raise_status_i),
       .close_ready_o     (close_ready),
       .m_axis_tvalid_o   (tvalid),
       .m_axis_tready_i   (m_axis_tready_i),

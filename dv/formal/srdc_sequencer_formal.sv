@@ -55,7 +55,6 @@ module srdc_sequencer_formal
   status_t retire_status;
   logic stat_push;
   stat_rec_t stat_rec;
-  logic track_lost;
 
   srdc_sequencer u_seq (
       .clk_i             (clk_i),
@@ -104,8 +103,7 @@ module srdc_sequencer_formal
       .bin_slot_i        (bin_slot_i),
       .bin_value_i       (bin_value_i),
       .stat_push_o       (stat_push),
-      .stat_rec_o        (stat_rec),
-      .track_lost_o      (track_lost)
+      .stat_rec_o        (stat_rec)
   );
 
   `FORMAL_START(clk_i, rst_ni)

@@ -55,8 +55,9 @@ coverage figures, is `doc/test_plan.rst`. What does not work yet is listed in
 `doc/known_issues.rst`. In short: offset tracking misses its target on the
 RTL and SRTR has no estimator, the first conventional sector of a read can
 lose timing lock at 0.1% frequency offset, the whole chain has an error floor
-near 1% on the testbench's plant, and the whole design misses 600 MHz by
-209 ps in the timing loop before placement.
+near 1% on the testbench's plant, and the whole design has not been synthesized
+again since its first run missed 600 MHz by 209 ps in the timing loop,
+which has since been pipelined and meets it alone.
 
 ## Running the checks
 
@@ -75,9 +76,12 @@ undriven or a multiply driven net. `coverage` builds every testbench with
 Verilator coverage, runs its tests and checks line, branch and test-plan
 cover-point coverage of the RTL. `formal` runs the SymbiYosys proofs of
 `dv/formal/` and the equivalence proofs of the two waived mutants. `mutants`
-applies each of the 30 planted test bugs of `dv/mutants/mutants.tsv` to a
-copy of the tree and runs the test named for it. 28 are killed and two are
-waived as equivalent and proved so by `make formal`. `.ci/run` installs the
+applies each of the 34 planted test bugs of `dv/mutants/mutants.tsv` (30
+drawn across the units, four more in LMS) to a copy of the tree and runs the
+test named for it. 30 are killed, two are waived as equivalent, and two more
+survive that are proved equivalent but cannot be waived, because at most two
+waivers are allowed. They are listed as known issues. `make formal` reruns
+all four equivalence proofs. `.ci/run` installs the
 Python packages in `dv/requirements.txt` and runs the same command.
 Verilator 5.052 with `verilator_coverage`, slang, Yosys with `read_slang`,
 SymbiYosys with yices and bitwuzla, and Verible must be on `PATH`.
@@ -106,7 +110,7 @@ placement, at the slow ASAP7 corner with ideal wires.
 | Empty-sector flood behind a held output | every packet once, in order, with its status | 55 packets (47 slotless) in order with their records, descriptor port closed at 32 in flight | `make test-top` (`empty_flood`) |
 | RTL coverage | 90% of lines and branches, every cover point | 99.0% of line points, 98.9% of branch points, 39 of 39 cover points | `make coverage` |
 | Formal proofs | every proof passes | 20 of 20 runs as expected (each proof passes, each control fails) | `make formal` |
-| Clock | 600 MHz | whole design (before the estimator, LMS and slip counter): -208.8 ps on 45 endpoints in the timing loop's gain selection, ACS loop +111.7 ps, decision to candidates +600.2 ps; estimator alone +145.7 ps (the flow's synthesis and timing steps with `SRDC_TOP=srdc_offset_est`), LMS alone +203 ps (`SRDC_TOP=srdc_eq_lms`) | `make synth` |
+| Clock | 600 MHz | whole design before the estimator, LMS, slip counter and the registered loop gains: -208.8 ps on 45 endpoints in the timing loop's gain selection, ACS loop +111.7 ps, decision to candidates +600.2 ps; since then, front end alone +14.8 ps, estimator alone +145.7 ps (the flow's synthesis and timing steps), LMS alone +203 ps | `make synth`, the units with `SRDC_TOP` and `SRDC_FILELIST` set |
 | Size | | whole design 1.14 M cells and 181,000 um2 with 59 macros (before the estimator and LMS); each engine about 184,000 cells; estimator about 31,000 and LMS about 43,000 cells alone | `make synth` |
 
 ## Layout
