@@ -349,3 +349,49 @@ which both wrappers import. Elaborating ``srdc_top`` this way in Yosys gives
 for the bank table, and 39 ``fakeregfile_128x64`` for the engine input
 buffers (24), the engine output buffers (8), the output FIFO (6) and the
 equalizer's elastic buffer (1).
+
+Synthesis
+---------
+
+We synthesized the whole design once with ``make synth`` (Yosys with the
+slang front end and ``-noabc``, ASAP7, slow corner, ideal wires, data pins
+only). That run predates the head-offset estimator, LMS, the loop-slip
+counter and the registered loop gains, and it took about two hours. It gave
+1.14 M cells and 181,000 um2 with 59 macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+   * - Engine, each of four: ACS
+     - 105,000
+   * - Engine, each of four: branch-metric candidates
+     - 77,000
+   * - Engine, each of four: best state
+     - 1,800
+   * - Soft output, each of four
+     - 7,000
+   * - Equalizer FIR
+     - 148,000
+   * - Front end (ingress, timing recovery, column assembly)
+     - 59,000
+   * - Sequencer, registers and status FIFO
+     - 58,000
+   * - Elastic buffer, bank loader and sequencing
+     - 15,000
+
+The worst setup slack was -208.8 ps on 45 endpoints, every one of them in
+the timing loop, from the run configuration through the gain selection and
+the barrel shifts into the proportional and integral terms. The gains are
+now selected one clock ahead from registers, and the front end synthesized
+alone (``make synth SRDC_FILELIST=srdc_frontend.f SRDC_TOP=srdc_frontend``)
+then meets 600 MHz with 14.8 ps to spare, at 75,600 cells. Its worst paths
+now run from the error terms through the term sum and the shifts, so the
+eight-term sum is the stage to split if placement eats the margin. In the
+whole-design run the ACS loop kept 111.7 ps and the stage from a decision to
+the next step's candidates 600.2 ps. The estimator alone keeps 145.7 ps at
+31,000 cells and the LMS alone 203 ps at 43,000 cells.
+
+An engine and the FIR are each far past the 60,000 cells that route in this
+machine's memory, so layout will need reduced sizes or a smaller engine.
