@@ -371,15 +371,17 @@ counter and the registered loop gains, and it took about two hours. It gave
    * - Engine, each of four: best state
      - 1,800
    * - Soft output, each of four
-     - 7,000
+     - 15,700
    * - Equalizer FIR
      - 148,000
    * - Front end (ingress, timing recovery, column assembly)
-     - 59,000
-   * - Sequencer, registers and status FIFO
-     - 58,000
+     - 75,000
+   * - Sequencer, registers, status FIFO and threshold table
+     - 67,000
    * - Elastic buffer, bank loader and sequencing
      - 15,000
+   * - Dispatch, engine input buffers, reassembly and output FIFO
+     - 35,000
 
 The worst setup slack was -208.8 ps on 45 endpoints, every one of them in
 the timing loop, from the run configuration through the gain selection and
