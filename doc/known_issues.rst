@@ -64,11 +64,9 @@ Targets missed or not measured
    * - Asperity relock within 512 columns
      - Met in SRTR mode (0 columns after the erased run in all three cases of
        ``asperity_relock_all``, 18 dB, 0.1% offset) and in dual-reader mode
-       for mid-sector asperities (0 and 64 columns). Not met in dual-reader
-       mode after a 256-sample asperity at column 0, right after the sync
-       mark: 576 columns (``asperity_relock_all`` seed 27). Conventional mode
-       loses lock before its asperities (seed 25), so relock cannot be judged
-       there.
+       (0, 64 and 0 columns, the last after a 256-sample asperity at column
+       0). Conventional mode loses lock before its asperities (seed 25), so
+       relock cannot be judged there.
    * - Fixed-point loss on the whole chain
      - On column-synchronous samples the loss is -0.07 dB at BER 1e-3
        (``make fxloss``). From ADC samples through the whole chain at 0.1%
@@ -113,9 +111,8 @@ do not fail the run.
    * - ``lock_hold`` seeds 31 and 36 (``make test-top``)
      - The first conventional sector of a read loses lock at 0.1% offset, see
        above.
-   * - ``asperity_relock_all`` seeds 25 and 27 (``make test-top``)
-     - Conventional lock, and dual-reader relock after an asperity at
-       column 0, see above.
+   * - ``asperity_relock_all`` seed 25 (``make test-top``)
+     - Conventional lock, see above.
    * - ``offset_track`` seeds 27 and 28 (``make test-top``, ``make
        test-long``)
      - Offset tracking, see above.

@@ -45,10 +45,6 @@ KNOWN_ISSUES["lms 29"] = (
 KNOWN_ISSUES["asperity_relock_all 25"] = (
     "conventional-mode timing loop loses lock at 0.1% frequency offset before the asperities "
     "(errors reach one half of the bits from about column 700), so relock cannot be judged")
-KNOWN_ISSUES["asperity_relock_all 27"] = (
-    "dual-reader relock after a 256-sample asperity at column 0, right after the sync mark, takes "
-    "576 columns (errors stay at 9 to 23 per 64-column block until about column 900), more than "
-    "the 512 allowed. The output matches the model, so the loop design is at fault")
 
 # Status bits that a cut packet may add to what the model expects: TRUNCATED, OVERFLOW, FLUSHED,
 # NO_SLOT and ABANDONED, which depend on backpressure and pipeline timing the model does not see

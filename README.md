@@ -104,7 +104,7 @@ placement, at the slow ASAP7 corner with ideal wires.
 | Fixed-point loss at BER 1e-3, dual-reader | at most 0.3 dB | -0.07 dB (22.61 dB against 22.68 dB) on column-synchronous samples; the whole chain from ADC samples at 0.1% offset does not reach 1e-3 in either model (floor near 1%), 0.00 dB apart at BER 2e-2 | `make fxloss` |
 | Offset tracking, one bin in 2,048 columns | 95% of 200 steps | dual-reader RTL 56.0% of 200 steps (missed); float study 98.5% with ideal sampling, 58% with the fixed-point front end; SRTR makes no decision | `make test-long` (`offset_track` seed 28), `make offset-study` |
 | Timing lock, 32,768-column sectors at +/-0.1% | the float model's error level | SRTR 8 of 8, dual-reader 8 of 8, conventional 6 of 8 (the first sector of a read can lose lock) | `make test-top` (`lock_hold`) |
-| Asperity relock | within 512 columns | 18 dB, 0.1% offset: SRTR 0 columns, dual-reader 0 to 64 mid-sector but 576 after an asperity at column 0, conventional not judged (lock lost); 30 dB without offset: dual-reader 64 to 320 | `make test-top` (`asperity_relock`, `asperity_relock_all`) |
+| Asperity relock | within 512 columns | 18 dB, 0.1% offset: SRTR 0 columns, dual-reader 0 to 64 (0 after an asperity at column 0), conventional not judged (lock lost); 30 dB without offset: dual-reader 64 to 320 | `make test-top` (`asperity_relock`, `asperity_relock_all`) |
 | Loop slips | clean sectors count none, a forced slip counts | 0 in 28 clean carried sectors (peak 0.18 of a recovered sample against a threshold of 0.27), 8 of 8 forced 0.55-column jumps counted | `make slip-study`, `make test-top` (`slip`) |
 | LMS, dual-reader 18 dB, head between bins | does not raise the bit-error rate | 7.29e-3 to 7.17e-3 half a bin off, 1.01e-2 to 9.10e-3 six and a half bins off (131,072 bits per point) | `make lms-study` |
 | Empty-sector flood behind a held output | every packet once, in order, with its status | 55 packets (47 slotless) in order with their records, descriptor port closed at 32 in flight | `make test-top` (`empty_flood`) |
