@@ -602,9 +602,9 @@ lcov), the per-file table (``summary.txt``), every point not hit
 Results
 ~~~~~~~
 
-One ``make coverage`` run with two jobs on a shared machine gave the
-figures below. It took 16 minutes, of which the unit testbenches took 12 and
-the 24 top-level tests 4, most of it in builds.
+The ``make coverage`` run of ``.ci/run`` on a clean clone gave the figures
+below. It took about 21 minutes with two jobs, of which the unit testbenches
+took 10 and the top-level tests 12.
 
 .. list-table::
    :header-rows: 1
@@ -615,10 +615,10 @@ the 24 top-level tests 4, most of it in builds.
      - Measured
    * - Line points
      - 90%
-     - 615 of 621 (99.0%)
+     - 814 of 820 (99.3%)
    * - Branch points
      - 90%
-     - 637 of 644 (98.9%)
+     - 826 of 838 (98.6%)
    * - Test-plan cover points
      - all
      - 39 of 39, one more excluded
@@ -637,7 +637,7 @@ mostly saturation limits that no test drives into.
      - 92.3%, 100%
      - Saturation of the baseline and gain loops.
    * - ``srdc_timing_loop.sv``
-     - 93.8%, 98.1%
+     - 95.5%, 97.5%
      - Saturation of the loop integrator, and the run clock count held at
        its maximum.
    * - ``srdc_nco.sv``
@@ -651,6 +651,13 @@ mostly saturation limits that no test drives into.
      - 100%, 87.5%
      - The erased-column count at its maximum, and a head-offset histogram
        bin at its maximum.
+   * - ``srdc_elastic_buf.sv``
+     - 100%, 95.0%
+     - A beat that finds the buffer full, which only the forced stall of
+       ``eq_overflow`` reaches in that test's own build.
+   * - ``srdc_eq_lms.sv``
+     - 100%, 93.8%
+     - Branches of the update slots that the pipeline timing never takes.
    * - ``srdc_detector.sv``
      - 100%, 96.2%
      - A segment that meets an engine input-buffer overrun, which no

@@ -108,7 +108,7 @@ placement, at the slow ASAP7 corner with ideal wires.
 | Loop slips | clean sectors count none, a forced slip counts | 0 in 28 clean carried sectors (peak 0.18 of a recovered sample against a threshold of 0.27), 8 of 8 forced 0.55-column jumps counted | `make slip-study`, `make test-top` (`slip`) |
 | LMS, dual-reader 18 dB, head between bins | does not raise the bit-error rate | 7.29e-3 to 7.17e-3 half a bin off, 1.01e-2 to 9.10e-3 six and a half bins off (131,072 bits per point) | `make lms-study` |
 | Empty-sector flood behind a held output | every packet once, in order, with its status | 55 packets (47 slotless) in order with their records, descriptor port closed at 32 in flight | `make test-top` (`empty_flood`) |
-| RTL coverage | 90% of lines and branches, every cover point | 99.0% of line points, 98.9% of branch points, 39 of 39 cover points | `make coverage` |
+| RTL coverage | 90% of lines and branches, every cover point | 99.3% of line points (814 of 820), 98.6% of branch points (826 of 838), 39 of 39 cover points | `make coverage` |
 | Formal proofs | every proof passes | 20 of 20 runs as expected (each proof passes, each control fails) | `make formal` |
 | Clock | 600 MHz | whole design before the estimator, LMS, slip counter and the registered loop gains: -208.8 ps on 45 endpoints in the timing loop's gain selection, ACS loop +111.7 ps, decision to candidates +600.2 ps; since then, front end alone +14.8 ps, estimator alone +145.7 ps (the flow's synthesis and timing steps), LMS alone +203 ps | `make synth`, the units with `SRDC_TOP` and `SRDC_FILELIST` set |
 | Size | | whole design 1.14 M cells and 181,000 um2 with 59 macros (before the estimator and LMS); each engine about 184,000 cells; estimator about 31,000 and LMS about 43,000 cells alone | `make synth` |
