@@ -653,11 +653,11 @@ mostly saturation limits that no test drives into.
        bin at its maximum.
    * - ``srdc_elastic_buf.sv``
      - 100%, 95.0%
-     - A beat that finds the buffer full, which only the forced stall of
-       ``eq_overflow`` reaches in that test's own build.
+     - A sector cut before its first data beat was written, where the end
+       record's beat count is zero.
    * - ``srdc_eq_lms.sv``
      - 100%, 93.8%
-     - Branches of the update slots that the pipeline timing never takes.
+     - Saturation of a coefficient accumulator, which no test drives into.
    * - ``srdc_detector.sv``
      - 100%, 96.2%
      - A segment that meets an engine input-buffer overrun, which no
