@@ -653,7 +653,7 @@ mostly saturation limits that no test drives into.
        bin at its maximum.
    * - ``srdc_elastic_buf.sv``
      - 100%, 95.0%
-     - A sector cut before its first data beat was written, where the end
+     - A sector closed with no data beat after its history beats, where the end
        record's beat count is zero.
    * - ``srdc_eq_lms.sv``
      - 100%, 93.8%
