@@ -216,6 +216,11 @@ Weaknesses
        output timing the model cannot see, so the runner compares cut
        packets as prefixes, and ``OVERRUN`` packets by tag, status and column
        count only.
+   * - CI time
+     - ``.ci/run`` took 76 minutes on a clean clone on an 8-core machine,
+       against the half hour it aims at. The top-level suite runs twice, once
+       in ``make test`` and once in the coverage build of ``make coverage``,
+       and every top-level test also runs the Python model.
    * - Reset false path
      - ``syn/constraint.sdc`` sets a false path from ``rst_ni`` for
        synthesis timing. It must not be used for layout, where recovery and
