@@ -100,7 +100,7 @@ placement, at the slow ASAP7 corner with ideal wires.
 | Target | Requirement | Measured | Target that measured it |
 | --- | --- | --- | --- |
 | Throughput, 16 back-to-back 4 KiB sectors, all modes, 0.1% offset, ready dropped 10% | no sample lost, no overflow, bit-exact | all sectors complete, no overflow, bit-exact with the model, every sector within the testbench's bit-error limits on seeds 17, 18, 25 and 26 (conventional 4.0% to 4.1%, SRTR 5.0% to 5.3%, dual-reader 1.0%) | `make test-top`, seeds 18, 25 and 26 in `make test-long` |
-| Latency, last sample to LLR | at most 1,800 clocks | 1,138 clocks worst | `make test-top` |
+| Latency, last sample to LLR | at most 1,800 clocks | 1,142 clocks worst in `throughput`, 1,174 worst over the tests that check it (the tests that hold ready low on purpose do not) | `make test-top` |
 | Fixed-point loss at BER 1e-3, dual-reader | at most 0.3 dB | -0.07 dB (22.61 dB against 22.68 dB) on column-synchronous samples; the whole chain from ADC samples at 0.1% offset does not reach 1e-3 in either model (floor near 1%), 0.00 dB apart at BER 2e-2 | `make fxloss` |
 | Offset tracking, one bin in 2,048 columns | 95% of 200 steps | dual-reader RTL 56.0% of 200 steps (missed); float study 98.5% with ideal sampling, 58% with the fixed-point front end; SRTR makes no decision | `make test-long` (`offset_track` seed 28), `make offset-study` |
 | Timing lock, 32,768-column sectors at +/-0.1% | the float model's error level | SRTR 8 of 8, dual-reader 8 of 8, conventional 6 of 8 (the first sector of a read can lose lock) | `make test-top` (`lock_hold`) |
