@@ -201,13 +201,12 @@ def compare_slips(folder):
         return ["the model wrote no loop slip counts"]
     want = dict(tuple(int(v) for v in line.split()) for line in expected.read_text().splitlines() if line)
     problems = []
-    for line in records.read_text().splitlines():
-        fields = line.split()
-        tag, status, slips = int(fields[0]), int(fields[1]), int(fields[3], 16) & 0xFFFF
-        if status & (ST_FLUSHED | ST_NO_SLOT) or tag not in want:
-            continue
-        if slips != want[tag]:
-            problems.append(f"tag {tag}: {slips} loop slips, model {want[tag]}")
+    for tag, entries in record_fields(folder).items():
+        for record in entries:
+            if record["status"] & (ST_FLUSHED | ST_NO_SLOT) or tag not in want:
+                continue
+            if record["slips"] != want[tag]:
+                problems.append(f"tag {tag}: {record['slips']} loop slips, model {want[tag]}")
     return problems
 
 
@@ -277,7 +276,7 @@ def read_lines(path):
 
 
 def record_fields(folder):
-    """Estimator fields of every status record, by tag."""
+    """Loop slips and estimator fields of every status record, by tag."""
     records = {}
     for fields in read_lines(folder / "records.txt"):
         if len(fields) < 8:
@@ -285,6 +284,7 @@ def record_fields(folder):
         stat = [int(v, 16) for v in fields[3:8]]
         records.setdefault(int(fields[0]), []).append({
             "status": int(fields[1]),
+            "slips": stat[0] & 0xFFFF,
             "final_bin": stat[0] >> 16 & 0xF,
             "bin_valid": stat[0] >> 20 & 1,
             "hist": [stat[1 + b // 4] >> (8 * (b % 4)) & 0xFF for b in range(16)],
