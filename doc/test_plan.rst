@@ -535,9 +535,13 @@ The controls check ``coef_o`` and also the working copy at full precision,
 because one stray update moves it by at most four of its six fraction bits
 and can take many beats to reach ``coef_o``. The times are those of one
 ``prove.py --controls M33 M34`` run (5 minutes 56 seconds in all) on a
-shared machine. Both rows stay enabled and survive in ``make mutants``,
-because the mutant table may hold at most two waived rows and M13 and M28
-already take them.
+shared machine.
+
+A row whose equivalence is proved this way is marked ``proved`` in the
+mutant table. M13, M28, M33 and M34 are such rows. ``make mutants`` still
+runs them and fails if one is killed, and ``make formal`` fails if a
+``proved`` or ``waived`` row has no proof in the runner's list. A proved row
+is not a waiver, so no row of the table is waived now.
 
 A whole ``make formal`` took 4 minutes 44 seconds on two cores in the last
 run, most of it in the M33 and M13 proofs. In that run the sequencer proof

@@ -28,7 +28,7 @@ PROOFS = {
     "srdc_reassembly.sby": {"proof": "PASS", "control": "FAIL"},
 }
 
-# Rows of the mutant table proved equivalent by prove.py. Every waived row must be here.
+# Rows of the mutant table proved equivalent by prove.py. Every waived or proved row must be here.
 WAIVERS = ["M13", "M28", "M33", "M34"]
 
 # Wrappers linted by Verilator with their concurrent assertions, and the RTL each one needs
@@ -98,7 +98,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("-j", "--jobs", type=int, default=MAX_JOBS, help=f"parallel jobs, at most {MAX_JOBS}")
     parser.add_argument("--timeout", type=float, default=600, help="wall-clock limit of one run in seconds")
-    parser.add_argument("--no-waivers", action="store_true", help="skip the equivalence proofs of waived mutants")
+    parser.add_argument("--no-waivers", action="store_true", help="skip the equivalence proofs of mutants")
     args = parser.parse_args()
 
     missing = [tool for tool in ("sby", "yosys", "verilator") if shutil.which(tool) is None]
@@ -108,8 +108,9 @@ def main():
         return 1
     WORK.mkdir(parents=True, exist_ok=True)
 
-    # A waived row of the mutant table needs its proof here
-    unproved = [row["id"] for row in read_table() if row["status"] == "waived" and row["id"] not in WAIVERS]
+    # A waived or proved row of the mutant table needs its proof here
+    unproved = [row["id"] for row in read_table()
+                if row["status"] in ("waived", "proved") and row["id"] not in WAIVERS]
     if unproved and not args.no_waivers:
         print(f"waived without an equivalence proof: {', '.join(unproved)}")
         return 1

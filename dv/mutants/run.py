@@ -13,17 +13,18 @@ import sys
 import time
 
 from draw import ROOT, UNITS, lint, read_table, write_table
+from equiv.prove import PROOFS
 
 BUILD = os.path.join(ROOT, "build", "mutants")
 SNAPSHOT = os.path.join(BUILD, "tree")
 MAX_JOBS = 3
 MAX_WAIVED = 2
 # Survivors listed as known issues, with the reason. They do not fail the run but stay survivors in the
-# table, because the waivers are capped at MAX_WAIVED.
-KNOWN_SURVIVORS = {
-    "M33": "proved equivalent by dv/mutants/equiv/prove.py, but M13 and M28 already take both waivers",
-    "M34": "proved equivalent by dv/mutants/equiv/prove.py, but M13 and M28 already take both waivers",
-}
+# table.
+KNOWN_SURVIVORS = {}
+# A row marked proved survives by design: dv/mutants/equiv/prove.py proves it equivalent, and make formal
+# runs that proof. Such a row is not a waiver and does not count against MAX_WAIVED.
+SURVIVING_STATUS = ("waived", "proved")
 MAX_BYTES = 2 << 30
 POLL = 2
 
@@ -142,13 +143,15 @@ def main():
         problems.append(f"{len(waived)} rows are waived, at most {MAX_WAIVED} may be")
     problems += [f"{r['id']}: waived without a reason" for r in waived if r["reason"] in ("", "-")]
     problems += [f"{r['id']}: unknown status {r['status']}" for r in rows
-                 if r["status"] not in ("enabled", "waived", "waiting")]
+                 if r["status"] not in ("enabled", "waived", "proved", "waiting")]
+    problems += [f"{r['id']}: marked proved but has no proof in dv/mutants/equiv/prove.py" for r in rows
+                 if r["status"] == "proved" and r["id"] not in PROOFS]
     problems += [f"{r['id']}: unknown unit {r['unit']}" for r in rows if r["unit"] not in UNITS]
     if problems:
         print("\n".join(problems))
         return 1
 
-    chosen = [r for r in rows if r["status"] in ("enabled", "waived") and (not args.ids or r["id"] in args.ids)]
+    chosen = [r for r in rows if r["status"] in ("enabled",) + SURVIVING_STATUS and (not args.ids or r["id"] in args.ids)]
     if args.ids and len(chosen) != len(args.ids):
         print("not every id given is an enabled row")
         return 1
@@ -185,7 +188,11 @@ def main():
             print(f"{row['id']}: killed, remove it from the known survivors")
             failed.append(row)
             continue
-        if row["result"] == "killed" or (row["result"] == "survived" and row["status"] == "waived"):
+        if row["result"] == "killed" and row["status"] in SURVIVING_STATUS:
+            print(f"{row['id']}: killed, but marked {row['status']} as equivalent")
+            failed.append(row)
+            continue
+        if row["result"] == "killed" or (row["result"] == "survived" and row["status"] in SURVIVING_STATUS):
             continue
         if row["result"] == "survived" and row["id"] in KNOWN_SURVIVORS:
             print(f"KNOWN ISSUE {row['id']}: survived [{KNOWN_SURVIVORS[row['id']]}]")
@@ -201,7 +208,8 @@ def main():
         }.get(row["result"], "")
         print(f"{row['id']}: {row['result']}, {hint}")
     killed = sum(r["result"] == "killed" for r in chosen)
-    print(f"{killed} of {len(chosen)} mutants killed, {sum(r['status'] == 'waived' for r in chosen)} waived, "
+    print(f"{killed} of {len(chosen)} mutants killed, {sum(r['status'] == 'proved' for r in chosen)} proved "
+          f"equivalent, {sum(r['status'] == 'waived' for r in chosen)} waived, "
           f"{sum(r['status'] == 'waiting' for r in rows)} waiting for their unit's tests")
     return 1 if failed else 0
 
