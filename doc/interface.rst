@@ -266,9 +266,41 @@ the gate's rise is therefore late by one clock. The front end must not raise
 ``sec_end_i`` for a sector before its ``sec_ctx_valid_o`` is high, because
 the extent depends on the descriptor's length.
 
-If the gate falls before the descriptor arrives, the sector is ``DESC_LATE``.
-It has produced nothing, its slot is released at once, and the front end
-sends nothing for it. The next descriptor to arrive is consumed by it and is
+A late descriptor must still come in time for the sector's sync window. We
+number sector clocks from 0 at the sector's ``sec_start_o`` clock, as the
+front end does, and the sector's sync deadline is sector clock
+
+.. code-block:: text
+
+   qd = ceil((sync_win_start + sync_win_len) / 4)
+
+with both fields of ``FE_SYNC_WIN`` as they are in the clock before
+``sec_start_o``. It is the first clock whose four ADC samples all lie past
+the window. A descriptor pairs with the waiting sector only if
+``sec_ctx_valid_o`` then rises in sector clock qd-1 or earlier, that is, if
+it is taken in sector clock qd-3 or earlier. A sector still waiting after
+that is ``DESC_LATE``. ``sec_abort_o`` is high in sector clock qd and the
+sector ends there as if the gate had fallen. The read ends with it: no
+further sector starts until the gate has fallen and risen again, the late
+sector's descriptor is retired ``DESC_LATE`` when it arrives, and the rest of
+its read is retired ``ABANDONED``, in the order given below.
+
+A sector's extent therefore never depends on when its descriptor pairs. The
+front end's run of a late sector starts by sector clock qd-1, so the nominal
+extent of a sector whose mark is missed comes from the formula in `Sector
+end`_ and not from the run start.
+
+Example: ``sync_win_start`` is 64 and ``sync_win_len`` is 1,200, so qd is
+316. A sector has ``sec_start_o`` in clock 1,000 with the queue empty. A
+descriptor taken in clock 1,313 pairs, and ``sec_ctx_valid_o`` rises in
+clock 1,315. If none has been taken by clock 1,313, ``sec_abort_o`` is high in
+clock 1,316, and the next descriptor, even one taken in clock 1,314, is
+retired with ``DESC_LATE``.
+
+If the gate falls before the descriptor arrives, the sector is ``DESC_LATE``
+in the same way, with ``sec_abort_o`` in the clock after the fall. A
+``DESC_LATE`` sector has produced nothing, its slot is released at once, and
+the front end sends nothing for it. The next descriptor to arrive is consumed by it and is
 retired as an empty packet with ``DESC_LATE`` under its own tag. A
 descriptor taken in clock a is too late when the gate is low in clock a+1.
 
@@ -316,13 +348,15 @@ already holds one.
 
 A sector start cannot wait, because acquisition is never held. Once the port
 has closed, the queue runs empty and a sector that starts finds no descriptor.
-It waits for one as a late sector does. If the gate falls first, the sector
-is ``DESC_LATE`` and its descriptor is retired when a place frees.
+It waits for one as a late sector does. If its sync deadline passes or the
+gate falls first, the sector is ``DESC_LATE`` and its descriptor is retired
+when a place frees.
 
 Example: the output is held not ready while one read of 40 sectors passes.
 Sectors 0 to 7 take the eight slots and sectors 8 to 31 start without one
-(``NO_SLOT``). The port then stays closed, sector 32 finds no descriptor and
-becomes ``DESC_LATE`` when the gate falls, and sectors 33 to 39 are retired
+(``NO_SLOT``). The port then stays closed, and sector 32 finds no descriptor
+and becomes ``DESC_LATE`` at its sync deadline. The read ends there, so
+sectors 33 to 39 are never started, and their descriptors are retired
 ``ABANDONED`` after the output resumes. Every one of the 40 gets its packet
 and its record, in descriptor order.
 
@@ -361,8 +395,20 @@ least 307 clocks to arrive, so at most 7 of them are pushed within the
 1,800-clock latency limit. That makes 15 segment records, within the 16
 places.
 
-The sequencer counts the late sectors that still owe a descriptor in 8 bits,
-so software must not let more than 254 of them build up.
+A ``DESC_LATE`` sector owes a descriptor until one arrives and is retired
+for it, and the sequencer counts at most 255 such sectors. A read can have
+only one, because the read ends with it, but reads can go on while the port
+stays closed, so 255 one-sector reads during one long output stall reach
+the limit. A sector that becomes ``DESC_LATE`` while 255 are owed can't be
+counted, and a descriptor would then pair with the wrong sector. The
+sequencer gives up the pairing instead. It sets ``STATUS.PAIR_LOST``, starts
+no sector at any later rise of the gate, and retires every descriptor it
+takes as if each read's sector had been late, the first descriptor of each
+read with ``DESC_LATE`` and the rest of the read with ``ABANDONED``. Only a
+datapath reset ends this. Its ``flush_o`` clock clears the count of owed
+descriptors and ``STATUS.PAIR_LOST``, and descriptors taken after it pair
+with the reads that follow. Software should therefore offer only
+descriptors of reads that start after the reset.
 
 Errors and their outcomes
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -380,6 +426,12 @@ Errors and their outcomes
    * - Gate falls before the descriptor arrives
      - ``sec_abort_o`` as above. The next descriptor is retired
        ``DESC_LATE``.
+   * - No descriptor by the sync deadline
+     - ``sec_abort_o`` in sector clock qd and the read ends. The next
+       descriptor is retired ``DESC_LATE`` and the rest of its read
+       ``ABANDONED``.
+   * - A sector becomes ``DESC_LATE`` while 255 are owed
+     - Pairing is given up until a datapath reset (``STATUS.PAIR_LOST``).
    * - Gate falls in the clock of ``sec_end_i``
      - The sector ends normally, with no ``sec_abort_o`` and no next sector.
        The rest of an unfinished read is ``ABANDONED``.
@@ -411,6 +463,24 @@ room for its first beat. ``OVERRUN`` keeps one meaning, columns of the sector
 were lost before detection, and ``CNT_EB_LOST`` tells a loss in the elastic
 buffer apart from an engine input buffer overrun (``CNT_OVERRUN``).
 
+The offset estimator sees the same beats as the buffer and is told which of
+them the buffer dropped. From its first dropped beat on, a cut sector makes
+no window decision. Window ``w`` of a cut sector decides, reports and gives
+its bank entry only if data beat ``64w + 64``, the beat that carries column
+``256w + 257``, was kept, and a sector cut in a history beat decides
+nothing. The estimator therefore gives bank entries for exactly the segments
+that the cut sector keeps, and the sector's record holds the histogram and
+final bin of the windows before the cut. The equalizer also drops any bank
+entry still queued for a sector when it closes that sector, so an entry of
+an earlier sector can never stand in front of the next sector's.
+
+Example: a dual-reader sector of 4,096 columns with ``bank_auto`` loses data
+beat 300 (columns 1,200 to 1,203) and every beat after it. It keeps 300
+beats, so it has segments 0 and 1. Windows 0 to 3 decide (their beats 64 to
+256 were kept), and window 3 gives the entry of segment 1. Windows 4 to 15
+make no decision and give no entry, and the record has four deciding
+windows.
+
 The equalizer reads up to four columns per clock and the front end writes
 at most 3.34 (2.0 G columns/s at 600 MHz). The equalizer starts to load a
 sector's bank when the sector's first beat arrives, so a sector whose bank
@@ -426,9 +496,10 @@ Its worst fill without the stall is 29 of 128 beats, in the 3,000-column
 sector after a bank change (``make test-top``, ``eq_overflow`` seed 27).
 
 ``sec_abort_o`` is high in clock t+1 when the gate is high in clock t-1, low
-in clock t, a sector is in progress and ``sec_end_i`` is low in clock t. A
-sector is in progress from its ``sec_start_o`` clock until its ``sec_end_i``
-or abort. After ``sec_abort_o`` the front end must not raise ``sec_end_i``
+in clock t, a sector is in progress and ``sec_end_i`` is low in clock t. It
+is also high in sector clock qd of a sector that is still waiting for its
+descriptor there (see `Late descriptors`_). A sector is in progress from its
+``sec_start_o`` clock until its ``sec_end_i`` or abort. After ``sec_abort_o`` the front end must not raise ``sec_end_i``
 for that sector, even if its extent had already ended, because the next
 ``sec_end_i`` would end the following sector. The sequencer ignores
 ``sec_end_i`` while no sector is in progress.
@@ -527,6 +598,8 @@ Concurrent events
      - The bit stays set.
    * - Gate falls in the clock a late descriptor would pair
      - The sector is ``DESC_LATE`` and the descriptor is retired.
+   * - Gate falls in sector clock qd-1 of a waiting sector
+     - One ``sec_abort_o``, in sector clock qd. The sector is ``DESC_LATE``.
 
 Sequencer ports
 ~~~~~~~~~~~~~~~
@@ -552,6 +625,11 @@ the same clock.
    * - ``sec_status_o``
      - out
      - ``NO_SLOT`` when the sector has no slot, otherwise zero
+   * - ``sec_first_o``
+     - out
+     - The current sector started at a rise of the read gate, low when it
+       started at the end of the previous sector, valid from
+       ``sec_start_o``
    * - ``sec_ctx_valid_o``
      - out
      - High while the current sector is paired with its descriptor
@@ -562,7 +640,8 @@ the same clock.
        slot)
    * - ``sec_abort_o``
      - out
-     - One-clock pulse, the gate fell inside the current sector
+     - One-clock pulse, the gate fell inside the current sector or its sync
+       deadline passed without a descriptor
    * - ``sec_end_i``
      - in
      - One-clock pulse, the current sector's extent has ended
@@ -731,7 +810,8 @@ Offsets are byte addresses on ``paddr_i``. Bits 1:0 are ignored.
    * - 0x000C
      - ``STATUS``
      - RO, W1C
-     - Swap and flush state, status FIFO level, lost-record flag
+     - Swap and flush state, lost pairing, status FIFO level, lost-record
+       flag
    * - 0x0010
      - ``INT_STATUS``
      - W1C
@@ -817,6 +897,10 @@ Writing 0 to a ``CTRL`` bit has no effect.
    * - 2
      - ``FLUSH_BUSY``
      - A datapath reset is in progress.
+   * - 3
+     - ``PAIR_LOST``
+     - Pairing of sectors and descriptors has been given up (see `Sectors in
+       flight`_). Falls in the ``flush_o`` clock of the next datapath reset.
    * - 12:8
      - ``STAT_LEVEL``
      - Records in the status FIFO, 0 to 16.
@@ -1324,9 +1408,8 @@ would be erased and decoded as coin flips.
 A clock ``q`` is frozen when an erasure flag is set on any of its samples of
 a reader that the sector uses: reader 0 in conventional and SRTR mode, both
 readers in dual-reader mode. Flags of an unused reader are ignored. A frozen
-clock gives no update to ``B`` or ``G`` of either reader. Output
-``freeze_o`` is high 8 clocks after the AFE clock of a frozen sector clock.
-The equalizer's LMS and the offset estimator use the column erasure flags.
+clock gives no update to ``B`` or ``G`` of either reader. The equalizer's
+LMS and the offset estimator use the column erasure flags.
 
 After a thermal asperity of up to 256 full-scale samples the loops must
 relock within 512 columns. Relock is judged at the output from the hard
@@ -1543,11 +1626,16 @@ Frequency carried between sectors
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The writer-to-ADC frequency offset is the same for every sector of a read,
-so a run starts from the integrator that the previous run left. ``I`` is 0
-at ``qv`` only for the first run after reset or ``flush_i``, for the first
-run after ``sec_abort_i`` and for the run after a sector whose descriptor had
-``last`` set. Otherwise the run starts from the previous run's ``I`` as it
-was after the update with the error of its clock
+so a run starts from the integrator that the previous run left when its
+sector started at the end of the previous sector (``sec_first_i`` low). A
+run whose sector started at a rise of the read gate (``sec_first_i`` high)
+starts with ``I`` = 0 at ``qv``, because the new read can be on another
+track with another offset, and so does the first run after reset or
+``flush_i``. This holds also after a gate fall in the clock of the previous
+sector's ``sec_end_o``, which ends that sector normally. A sector after an
+abort or after a sector whose descriptor had ``last`` set always starts at a
+rise of the gate. A run with ``sec_first_i`` low starts from the previous
+run's ``I`` as it was after the update with the error of its clock
 
 .. code-block:: text
 
@@ -1913,6 +2001,11 @@ Ports
      - in
      - 1
      - Pulse, a sector begins with sample 0 of this clock
+   * - ``sec_first_i``
+     - in
+     - 1
+     - Level, the sector started at a rise of the read gate, valid from
+       ``sec_start_i``
    * - ``sec_ctx_valid_i``
      - in
      - 1
@@ -1945,10 +2038,6 @@ Ports
      - out
      - 1, ``fe_beat_t``
      - Beats to the equalizer and the offset estimator, no backpressure
-   * - ``freeze_o``
-     - out
-     - 1
-     - Ingress loops held
    * - ``erase_inc_o``, ``erase_slot_o``, ``erase_cols_o``
      - out
      - 1, 3, 3
@@ -2245,7 +2334,8 @@ Window ``w`` holds the columns ``256w`` to ``256w + 255``, so windows are
 aligned to the first data column and window ``4s + 3`` ends on the last body
 column of segment ``s``. A window that the sector's end cuts short makes no
 decision. A sector truncated by the read gate ends at its last complete
-column, as in `Segment streams`_.
+column, as in `Segment streams`_. A sector cut by a full elastic buffer
+decides no window from the cut on (see `Errors and their outcomes`_).
 
 Column arithmetic
 ~~~~~~~~~~~~~~~~~
@@ -2394,7 +2484,9 @@ because a window that ends a segment with another segment after it lies
 inside its sector.
 
 With ``bank_auto`` set, the equalizer takes segment ``s + 1`` only once the
-estimator has given its bank. Nothing is lost waiting for the tail of
+estimator has given its bank. The entries wait in a four-entry FIFO in the
+order of sectors and segments, and an entry still there for a sector that
+the equalizer has closed is dropped. Nothing is lost waiting for the tail of
 segment ``s``, which needs columns up to ``1024s + 1095`` in the buffer, 70
 columns after the deciding column. When the new bank differs from the one
 in use, its coefficient set is loaded while segment ``s`` still streams, as
