@@ -31,7 +31,8 @@ module srdc_elastic_buf
     output lane_col_t  [ColsPerBeat-1:0] rd_data_o,
     input  logic                         keep_valid_i,
     input  logic       [     EbPtrW-1:0] keep_ptr_i,
-    output logic                         lost_o
+    output logic                         lost_o,
+    output logic                         drop_o
 );
   `include "srdc_assert.svh"
 
@@ -142,6 +143,7 @@ module srdc_elastic_buf
 
   assign wr_count_o = wr_count_q;
   assign lost_o = lost_q;
+  assign drop_o = beat_write && !store;
 
   // Sector records
   always_comb begin

@@ -27,7 +27,8 @@ module srdc_eq2d
     output logic                                    eq_valid_o,
     output eq_beat_t                                eq_beat_o,
     output seg_hdr_t                                eq_hdr_o,
-    output logic                                    eb_lost_o
+    output logic                                    eb_lost_o,
+    output logic                                    eb_drop_o
 );
   `include "srdc_assert.svh"
 
@@ -85,7 +86,8 @@ module srdc_eq2d
       .rd_data_o   (rd_data),
       .keep_valid_i(keep_valid),
       .keep_ptr_i  (keep_ptr),
-      .lost_o      (eb_lost_o)
+      .lost_o      (eb_lost_o),
+      .drop_o      (eb_drop_o)
   );
 
   srdc_eq_ctrl u_ctrl (

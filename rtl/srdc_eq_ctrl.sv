@@ -128,7 +128,15 @@ module srdc_eq_ctrl
   assign spare_match = spare_valid_q && (spare_seq_q == sec_seq_q) && (spare_copy_q == copy_q)
       && (spare_bank_q == seg_bank);
   assign go = (state_q == CtrlSegWait) && seg_exists && seg_bank_ok && (reuse || spare_match);
-  assign seg_bank_pop_o = go && bank_auto_q && (seg_q != '0);
+
+  // Entries left for a closed sector are dropped, so that one can never stand in front of the
+  // next sector's entries and stall it
+  logic closed_valid_q;
+  logic [SeqW-1:0] closed_seq_q;
+  logic stale;
+
+  assign stale = seg_bank_valid_i && closed_valid_q && (seg_bank_i.seq == closed_seq_q);
+  assign seg_bank_pop_o = (go && bank_auto_q && (seg_q != '0)) || stale;
   assign new_set = reuse ? cur_set_q : !cur_set_q;
 
   // Read position in the stream
@@ -248,6 +256,18 @@ module srdc_eq_ctrl
 
       default: state_d = CtrlIdle;
     endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      closed_valid_q <= 1'b0;
+      closed_seq_q   <= '0;
+    end else if (flush_i) begin
+      closed_valid_q <= 1'b0;
+    end else if (end_pop_o) begin
+      closed_valid_q <= 1'b1;
+      closed_seq_q   <= sec_seq_q;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -424,7 +444,8 @@ module srdc_eq_ctrl
   `SRDC_ASSERT(EndPopWithRecord, end_pop_o |-> end_valid_i, clk_i, rst_ni)
   `SRDC_ASSERT(SegmentIndexInRange, (state_q != CtrlIdle) |-> (32'(seg_q) < 64), clk_i, rst_ni)
   `SRDC_ASSERT(StateKnown, !$isunknown(state_q), clk_i, rst_ni)
-  `SRDC_ASSERT(BankEntryInOrder, seg_bank_pop_o |-> (seg_bank_i.seg == seg_q[SegIdxW-1:0]), clk_i,
-               rst_ni)
+  `SRDC_ASSERT(BankEntryInOrder,
+               seg_bank_pop_o && !stale |-> (seg_bank_i.seg == seg_q[SegIdxW-1:0]), clk_i, rst_ni)
+  `SRDC_ASSERT(StaleNotTaken, stale |-> !(go && bank_auto_q && (seg_q != '0)), clk_i, rst_ni)
 
 endmodule

@@ -18,6 +18,7 @@ module srdc_offset_est
     /* verilator lint_off UNUSEDSIGNAL */
     input  fe_beat_t                 fe_beat_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                     drop_i,
     input  ctx_t      [NumSlots-1:0] ctx_i,
     output logic                     thr_req_o,
     output logic                     thr_copy_o,
@@ -225,6 +226,33 @@ module srdc_offset_est
     dl_q <= {dl_q[InDelay-2:0], in_beat};
   end
 
+  // Beats that the elastic buffer dropped. A cut sector decides no window from its first dropped
+  // beat on, so it gives bank entries only for the segments the buffer kept. The flag runs beside
+  // the stages, which all advance every clock.
+  logic [InDelay-1:0] dl_drop_q;
+  logic z_drop;
+  logic z_drop_keep_q;
+  logic [3:0] drop_pipe_q;
+  logic b_drop_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dl_drop_q     <= '0;
+      z_drop_keep_q <= 1'b0;
+      drop_pipe_q   <= '0;
+    end else if (flush_i) begin
+      dl_drop_q     <= '0;
+      z_drop_keep_q <= 1'b0;
+      drop_pipe_q   <= '0;
+    end else begin
+      dl_drop_q   <= {dl_drop_q[InDelay-2:0], beat_data && drop_i};
+      drop_pipe_q <= {drop_pipe_q[2:0], z_drop};
+      if (dl_valid_q[InDelay-1]) begin
+        z_drop_keep_q <= dl_drop_q[InDelay-1];
+      end
+    end
+  end
+
   // Slicer decisions of columns 4j-1 to 4j+2
   logic tail_q;
   logic z_step;
@@ -244,6 +272,7 @@ module srdc_offset_est
   assign z_beat = dl_q[InDelay-1];
   assign z_tail = tail_q;
   assign z_step = dl_valid_q[InDelay-1] || tail_q;
+  assign z_drop = z_tail ? z_drop_keep_q : dl_drop_q[InDelay-1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -588,6 +617,7 @@ module srdc_offset_est
       b_complete_q <= a_complete_q;
       b_erased_q   <= a_erased;
       b_push_q     <= a_push_col_q && (a_step_idx_q[7:0] == '0);
+      b_drop_q     <= drop_pipe_q[3];
       b_seg_q      <= SegIdxW'(a_step_idx_q >> 8);
       b_sum_q      <= a_sum;
     end
@@ -634,8 +664,8 @@ module srdc_offset_est
   always_ff @(posedge clk_i) begin
     if (b_close_q) begin
       close_q.par    <= b_par_q;
-      close_q.decide <= set_q[b_par_q].dual && b_complete_q && !b_erased_q;
-      close_q.push   <= b_push_q && set_q[b_par_q].bank_auto;
+      close_q.decide <= set_q[b_par_q].dual && b_complete_q && !b_erased_q && !b_drop_q;
+      close_q.push   <= b_push_q && set_q[b_par_q].bank_auto && !b_drop_q;
       close_q.seg    <= b_seg_q;
       close_q.bn     <= b_total[0];
       close_q.bf     <= b_total[1];

@@ -30,6 +30,7 @@ module srdc_regs
     output logic     dp_reset_o,
     input  logic     flush_busy_i,
     input  logic     flush_done_i,
+    input  logic     pair_lost_i,
 
     input logic      stat_push_i,
     input stat_rec_t stat_rec_i,
@@ -136,6 +137,7 @@ module srdc_regs
         reg_rdata[StatusSwapPending] = pending_q;
         reg_rdata[StatusCopyBusy] = copy_busy_i;
         reg_rdata[StatusFlushBusy] = flush_busy_i || dp_reset_q;
+        reg_rdata[StatusPairLost] = pair_lost_i;
         reg_rdata[StatusLevelLsb+:StatLevelW] = stat_level;
         reg_rdata[StatusLost] = lost_q;
       end

@@ -48,6 +48,7 @@ package srdc_regs_pkg;
   localparam int unsigned StatusSwapPending = 0;
   localparam int unsigned StatusCopyBusy = 1;
   localparam int unsigned StatusFlushBusy = 2;
+  localparam int unsigned StatusPairLost = 3;
   localparam int unsigned StatusLevelLsb = 8;
   localparam int unsigned StatusLost = 16;
 

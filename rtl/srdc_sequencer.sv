@@ -26,6 +26,7 @@ module srdc_sequencer
     input  logic     dp_reset_i,
     output logic     flush_busy_o,
     output logic     flush_done_o,
+    output logic     pair_lost_o,
 
     output ctx_t [NumSlots-1:0] ctx_o,
     output logic                flush_o,
@@ -36,6 +37,7 @@ module srdc_sequencer
     input  sector_done_t sector_done_info_i,
 
     output logic                sec_start_o,
+    output logic                sec_first_o,
     output logic                sec_has_slot_o,
     output logic    [SlotW-1:0] sec_slot_o,
     output logic    [ TagW-1:0] sec_tag_o,
@@ -68,6 +70,7 @@ module srdc_sequencer
   `include "srdc_assert.svh"
 
   localparam int unsigned QueueCountW = $clog2(DescQueueDepth + 1);
+  localparam int unsigned DeadlineW = 15;
 
   // Descriptor queue
   logic desc_push, desc_pop;
@@ -100,6 +103,8 @@ module srdc_sequencer
   logic gate_q;
   logic cur_active_d, cur_active_q;
   logic cur_wait_d, cur_wait_q;
+  logic cur_first_d, cur_first_q;
+  logic [DeadlineW-1:0] deadline_left_d, deadline_left_q;
   logic cur_has_slot_d, cur_has_slot_q;
   logic [SlotW-1:0] cur_slot_d, cur_slot_q;
   logic cur_copy_d, cur_copy_q;
@@ -111,6 +116,8 @@ module srdc_sequencer
   logic read_open_d, read_open_q;
   logic abandon_d, abandon_q;
   logic [LateCountW-1:0] late_d, late_q;
+  logic lost_d, lost_q;
+  logic lost_clear_d, lost_clear_q;
   logic start_q, abort_q;
 
   // Context slots
@@ -130,6 +137,8 @@ module srdc_sequencer
   logic gate_rise, gate_fall;
   logic flush_take, starts_ok, end_now;
   logic chain_start, start, abort, kill_wait;
+  logic deadline, late_event;
+  logic [DeadlineW-1:0] deadline_start;
   logic retire_pending, head_free;
   logic retire_fire, pair_at_start, pair_late, pair;
   logic drain_pop;
@@ -140,16 +149,24 @@ module srdc_sequencer
   assign gate_rise = read_gate_i && !gate_q;
   assign gate_fall = !read_gate_i && gate_q;
   assign flush_take = (fl_state_q == FlRequest) && flush_ack_i;
-  assign starts_ok = (fl_state_q != FlRequest);
+  assign starts_ok = (fl_state_q != FlRequest) && !lost_q;
   assign end_now = sec_end_i && cur_active_q;
+
+  // A sector still waiting for its descriptor in the last clock of its sync window is late, so
+  // its extent never depends on when a descriptor pairs
+  assign deadline_start = DeadlineW'((17'(cfg_fe_i.sync_win_start) + 17'(cfg_fe_i.sync_win_len)
+                                      - 17'd1) >> 2);
+  assign deadline = cur_active_q && cur_wait_q && (deadline_left_q == '0);
 
   assign chain_start = starts_ok && end_now && chain_q && read_gate_i;
   assign start = (starts_ok && gate_rise) || chain_start;
-  assign abort = gate_fall && cur_active_q && !sec_end_i && !flush_take;
-  assign kill_wait = cur_active_q && cur_wait_q && (gate_fall || flush_take);
+  assign abort = cur_active_q && !flush_take && ((gate_fall && !sec_end_i) || deadline);
+  assign kill_wait = cur_active_q && cur_wait_q && (gate_fall || flush_take || deadline);
+  assign late_event = kill_wait || (gate_rise && !starts_ok && !lost_q);
 
-  // Late and abandoned descriptors leave before anything can pair with the queue head
-  assign retire_pending = abandon_q || (late_q != '0);
+  // Late and abandoned descriptors leave before anything can pair with the queue head. With the
+  // pairing lost, every descriptor is retired.
+  assign retire_pending = abandon_q || (late_q != '0) || lost_q;
   assign head_free = !queue_empty && !retire_pending;
   assign retire_valid_o = retire_pending && !queue_empty && (fl_state_q == FlIdle);
   assign retire_tag_o = queue_head.tag;
@@ -157,7 +174,8 @@ module srdc_sequencer
   assign retire_fire = retire_valid_o && retire_ready_i;
 
   assign pair_at_start = start && head_free;
-  assign pair_late = cur_active_q && cur_wait_q && head_free && !gate_fall && !flush_take;
+  assign pair_late = cur_active_q && cur_wait_q && head_free && !gate_fall && !flush_take
+                   && !deadline;
   assign pair = pair_at_start || pair_late;
   assign desc_pop = retire_fire || pair;
 
@@ -189,6 +207,8 @@ module srdc_sequencer
   always_comb begin
     cur_active_d = cur_active_q;
     cur_wait_d = cur_wait_q;
+    cur_first_d = cur_first_q;
+    deadline_left_d = deadline_left_q;
     cur_has_slot_d = cur_has_slot_q;
     cur_slot_d = cur_slot_q;
     cur_copy_d = cur_copy_q;
@@ -204,6 +224,8 @@ module srdc_sequencer
       ctx_valid_d  = 1'b0;
     end else if (start) begin
       cur_active_d = 1'b1;
+      cur_first_d = !chain_start;
+      deadline_left_d = deadline_start;
       cur_has_slot_d = has_free;
       cur_slot_d = free_slot;
       cur_copy_d = start_copy;
@@ -213,7 +235,7 @@ module srdc_sequencer
       chain_d = head_free ? !queue_head.last : 1'b1;
       cur_tag_d = head_free ? queue_head.tag : '0;
       cur_ctx_d = '{desc: queue_head, table_copy: start_copy, fe: cfg_fe_i, det: cfg_det_i};
-    end else if (end_now || (gate_fall && cur_active_q)) begin
+    end else if (end_now || (gate_fall && cur_active_q) || deadline) begin
       cur_active_d = 1'b0;
       cur_wait_d   = 1'b0;
       ctx_valid_d  = 1'b0;
@@ -223,6 +245,8 @@ module srdc_sequencer
       chain_d = !queue_head.last;
       cur_tag_d = queue_head.tag;
       cur_ctx_d = '{desc: queue_head, table_copy: cur_copy_q, fe: cfg_fe_i, det: cfg_det_i};
+    end else if (cur_wait_q && deadline_left_q != '0) begin
+      deadline_left_d = deadline_left_q - 1'b1;
     end
   end
 
@@ -231,6 +255,8 @@ module srdc_sequencer
     read_open_d = read_open_q;
     abandon_d = abandon_q;
     late_d = late_q;
+    lost_d = lost_q;
+    lost_clear_d = lost_clear_q;
 
     if (pair || retire_fire) begin
       read_open_d = !queue_head.last;
@@ -239,21 +265,39 @@ module srdc_sequencer
     // Retiring a descriptor that is not its read's last leaves the rest of that read abandoned
     if (retire_fire) begin
       abandon_d = !queue_head.last;
-      if (!abandon_q) begin
+      if (!abandon_q && late_q != '0) begin
         late_d = late_d - 1'b1;
       end
     end
 
-    if (kill_wait) begin
-      late_d = late_d + 1'b1;
-    end else if (gate_fall || flush_take) begin
+    // The read of a sector past its deadline ends there, and the late descriptor's own retire
+    // abandons the rest, so the later gate fall must not
+    if (deadline) begin
+      read_open_d = 1'b0;
+    end
+    if (!kill_wait && (gate_fall || flush_take)) begin
       abandon_d = abandon_d || read_open_q;
     end
 
     // A read whose gate rises while a flush is requested never gets its sector, so its
-    // descriptor is retired as late rather than left to pair with the next read
-    if (gate_rise && !starts_ok) begin
-      late_d = late_d + 1'b1;
+    // descriptor is retired as late rather than left to pair with the next read. A late sector
+    // that can't be counted would shift every later pairing, so pairing stops instead.
+    if (late_event) begin
+      if (late_d == '1) begin
+        lost_d = 1'b1;
+      end else begin
+        late_d = late_d + 1'b1;
+      end
+    end
+
+    // Only a datapath reset asked for after the pairing was lost restores it
+    if (fl_state_q == FlIdle && dp_reset_i) begin
+      lost_clear_d = lost_q;
+    end
+    if (flush_take && lost_clear_q) begin
+      late_d = '0;
+      lost_d = 1'b0;
+      lost_clear_d = 1'b0;
     end
   end
 
@@ -428,6 +472,8 @@ module srdc_sequencer
       gate_q <= 1'b1;
       cur_active_q <= 1'b0;
       cur_wait_q <= 1'b0;
+      cur_first_q <= 1'b0;
+      deadline_left_q <= '0;
       cur_has_slot_q <= 1'b0;
       cur_slot_q <= '0;
       cur_copy_q <= 1'b0;
@@ -439,6 +485,8 @@ module srdc_sequencer
       read_open_q <= 1'b0;
       abandon_q <= 1'b0;
       late_q <= '0;
+      lost_q <= 1'b0;
+      lost_clear_q <= 1'b0;
       start_q <= 1'b0;
       abort_q <= 1'b0;
       live_q <= '0;
@@ -452,6 +500,8 @@ module srdc_sequencer
       gate_q <= read_gate_i;
       cur_active_q <= cur_active_d;
       cur_wait_q <= cur_wait_d;
+      cur_first_q <= cur_first_d;
+      deadline_left_q <= deadline_left_d;
       cur_has_slot_q <= cur_has_slot_d;
       cur_slot_q <= cur_slot_d;
       cur_copy_q <= cur_copy_d;
@@ -463,6 +513,8 @@ module srdc_sequencer
       read_open_q <= read_open_d;
       abandon_q <= abandon_d;
       late_q <= late_d;
+      lost_q <= lost_d;
+      lost_clear_q <= lost_clear_d;
       start_q <= start;
       abort_q <= abort;
       live_q <= live_d;
@@ -475,6 +527,8 @@ module srdc_sequencer
 
   assign ctx_o = ctx_q;
   assign sec_start_o = start_q;
+  assign sec_first_o = cur_first_q;
+  assign pair_lost_o = lost_q;
   assign sec_abort_o = abort_q;
   assign sec_has_slot_o = cur_has_slot_q;
   assign sec_slot_o = cur_slot_q;
@@ -498,9 +552,11 @@ module srdc_sequencer
   `SRDC_ASSERT(EndNeedsContext, end_now |-> !cur_wait_q, clk_i, rst_ni)
   `SRDC_ASSERT(RiseNotInSector, gate_rise && starts_ok |-> !cur_active_q, clk_i, rst_ni)
   `SRDC_ASSERT(PairOnce, !(pair && retire_fire), clk_i, rst_ni)
-  `SRDC_ASSERT(LateCountBounded,
-               kill_wait || (gate_rise && !starts_ok) |-> 32'(late_q) + 2 < 2 ** LateCountW, clk_i,
-               rst_ni)
+  `SRDC_ASSERT(LateCountNoWrap, late_event && late_q == '1 |-> late_d == '1, clk_i, rst_ni)
+  `SRDC_ASSERT(NoSectorWhileLost, lost_q |-> !start && !cur_active_q, clk_i, rst_ni)
+  `SRDC_ASSERT(PairInDeadline, pair_late |-> deadline_left_q != '0, clk_i, rst_ni)
+  `SRDC_COVER(CoverDeadline, deadline && !gate_fall && !flush_take, clk_i, rst_ni)
+  `SRDC_COVER(CoverPairLost, lost_d && !lost_q, clk_i, rst_ni)
 
   // Slots and reports
   `SRDC_ASSERT(DoneFreesLiveSlot,

@@ -14,6 +14,7 @@ module srdc_timing
     input  logic                             flush_i,
     // Sequencer
     input  logic                             sec_start_i,
+    input  logic                             sec_first_i,
     input  logic                             sec_ctx_valid_i,
     // Only the mode, the length and the front-end fields of the context are read
     /* verilator lint_off UNUSEDSIGNAL */
@@ -43,7 +44,6 @@ module srdc_timing
     // Results
     output logic                             fe_valid_o,
     output fe_beat_t                         fe_beat_o,
-    output logic                             freeze_o,
     output logic                             erase_inc_o,
     output logic         [        SlotW-1:0] erase_slot_o,
     output logic         [        NcolW-1:0] erase_cols_o,
@@ -97,8 +97,9 @@ module srdc_timing
   assign abort_mark = sec_abort_i && active_q && latched_q;
 
   // The loop integrator runs on from the previous sector of the read. It starts from zero after
-  // a reset, an abort or a sector whose descriptor had LAST, because the next read may be on
-  // another track with another frequency offset.
+  // a reset, an abort or a sector whose descriptor had LAST, and in every sector started by a
+  // rise of the read gate, because the new read may be on another track with another frequency
+  // offset. A gate fall in the clock of sec_end is no abort, so only the first flag catches it.
   logic fresh_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -167,7 +168,7 @@ module srdc_timing
           run_start: run_start,
           run: run,
           aborted: abort_mark,
-          fresh: fresh_q,
+          fresh: fresh_q || sec_first_i,
           same_step: sec_ctx_i.fe.nco_step == cfg_q.nco_step,
           gen: sec_start_i ? gen_q + 1'b1 : gen_q
       };
@@ -214,14 +215,6 @@ module srdc_timing
   logic freeze_d;
   assign freeze_d = mark_i.run && ((|erase0_i) || (dual && (|erase1_i)));
   assign ing_freeze_o = freeze_d;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      freeze_o <= 1'b0;
-    end else begin
-      freeze_o <= freeze_d && !flush_i;
-    end
-  end
 
   // Stage A, the clock's samples with the neighbours the taps need
   clk_samples_t za0_q, za1_q;

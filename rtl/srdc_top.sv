@@ -54,6 +54,7 @@ module srdc_top
   logic dp_reset;
   logic flush_busy;
   logic flush_done;
+  logic pair_lost;
   logic bank_req;
   logic bank_copy;
   logic [BankAddrW-1:0] bank_addr;
@@ -75,6 +76,7 @@ module srdc_top
   logic sector_done;
   sector_done_t sector_done_info;
   logic sec_start;
+  logic sec_first;
   logic sec_has_slot;
   logic [SlotW-1:0] sec_slot;
   logic [TagW-1:0] sec_tag;
@@ -109,10 +111,6 @@ module srdc_top
   // Datapath
   logic fe_valid;
   fe_beat_t fe_beat;
-  // LMS and the offset estimator freeze on the column erasure flags, so this stays unused
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic freeze;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic eq_valid;
   eq_beat_t eq_beat;
   seg_hdr_t eq_hdr;
@@ -120,6 +118,7 @@ module srdc_top
   logic overrun;
   logic obuf_overrun;
   logic eb_lost;
+  logic eb_drop;
 
   srdc_regs u_regs (
       .clk_i          (clk_i),
@@ -143,6 +142,7 @@ module srdc_top
       .copy_busy_i    (copy_busy),
       .dp_reset_o     (dp_reset),
       .flush_busy_i   (flush_busy),
+      .pair_lost_i    (pair_lost),
       .flush_done_i   (flush_done),
       .stat_push_i    (stat_push),
       .stat_rec_i     (stat_rec),
@@ -177,6 +177,7 @@ module srdc_top
       .dp_reset_i        (dp_reset),
       .flush_busy_o      (flush_busy),
       .flush_done_o      (flush_done),
+      .pair_lost_o       (pair_lost),
       .ctx_o             (ctx),
       .flush_o           (flush),
       .flush_req_o       (flush_req),
@@ -184,6 +185,7 @@ module srdc_top
       .sector_done_i     (sector_done),
       .sector_done_info_i(sector_done_info),
       .sec_start_o       (sec_start),
+      .sec_first_o       (sec_first),
       .sec_has_slot_o    (sec_has_slot),
       .sec_slot_o        (sec_slot),
       .sec_tag_o         (sec_tag),
@@ -218,6 +220,7 @@ module srdc_top
       .afe_r0_i       (afe_r0_i),
       .afe_r1_i       (afe_r1_i),
       .sec_start_i    (sec_start),
+      .sec_first_i    (sec_first),
       .sec_ctx_valid_i(sec_ctx_valid),
       .sec_ctx_i      (sec_ctx),
       .sec_has_slot_i (sec_has_slot),
@@ -232,7 +235,6 @@ module srdc_top
       .retire_status_i(retire_status),
       .fe_valid_o     (fe_valid),
       .fe_beat_o      (fe_beat),
-      .freeze_o       (freeze),
       .erase_inc_o    (erase_inc),
       .erase_slot_o   (erase_slot),
       .erase_cols_o   (erase_cols),
@@ -249,6 +251,7 @@ module srdc_top
       .flush_i     (flush),
       .fe_valid_i  (fe_valid),
       .fe_beat_i   (fe_beat),
+      .drop_i      (eb_drop),
       .ctx_i       (ctx),
       .thr_req_o   (thr_req),
       .thr_copy_o  (thr_copy),
@@ -281,7 +284,8 @@ module srdc_top
       .eq_valid_o      (eq_valid),
       .eq_beat_o       (eq_beat),
       .eq_hdr_o        (eq_hdr),
-      .eb_lost_o       (eb_lost)
+      .eb_lost_o       (eb_lost),
+      .eb_drop_o       (eb_drop)
   );
 
   srdc_detector u_detector (

@@ -53,6 +53,7 @@
 #define SRDC_STATUS_SWAP_PENDING      (1u << 0)
 #define SRDC_STATUS_COPY_BUSY         (1u << 1)
 #define SRDC_STATUS_FLUSH_BUSY        (1u << 2)
+#define SRDC_STATUS_PAIR_LOST         (1u << 3)
 #define SRDC_STATUS_STAT_LEVEL_SHIFT  8u
 #define SRDC_STATUS_STAT_LEVEL_MASK   (0x1Fu << 8)
 #define SRDC_STATUS_STAT_LOST         (1u << 16)

@@ -105,7 +105,7 @@ class Builder:
 
     def sector(self, length, mode=None, bank=None, copy=None, status=0, zero_eos=None,
                sample_max=None, erase_rate=None, lane1_junk=False, pause=SECTOR_GAP, lms=0, flip=0,
-               erase_runs=()):
+               erase_runs=(), bank_auto=0):
         rng = self.rng
         idx = self.count
         self.count += 1
@@ -128,7 +128,7 @@ class Builder:
             "has_slot": 1, "length": length, "mode": mode, "bank": bank, "copy": copy,
             "llr_shift": int(rng.integers(0, 8)), "sync": int(rng.integers(0, 1 << 16)),
             "status": status, "x0": x0, "x1": x1, "erase": erase,
-            "banks": list(self.tables[copy]), "lms": lms, "flip": flip,
+            "banks": list(self.tables[copy]), "lms": lms, "flip": flip, "bank_auto": bank_auto,
         }
         beats = []
         for h in range(2):
@@ -174,6 +174,10 @@ class Builder:
                 "cols": [(0, 0, 0)] * 4}
         self.events.append({"kind": "sector", "sector": sec, "beats": [beat]})
 
+    def entry(self, seq, seg, bank):
+        """Queue a bank entry for sector sequence number seq, as the offset estimator would."""
+        self.events.append({"kind": "entry", "seq": seq, "seg": seg, "bank": bank})
+
     def rewrite(self, copy, bank):
         """Write a new entry once every sector so far has left, as software may after a swap."""
         entry = random_entry(self.rng)
@@ -203,6 +207,9 @@ class Builder:
             if event["kind"] in ("flush", "reset"):
                 lines.append(f"{'F' if event['kind'] == 'flush' else 'R'} {event['gap']} {event['done']}")
                 continue
+            if event["kind"] == "entry":
+                lines.append(f"A {event['seq']} {event['seg']} {event['bank']}")
+                continue
             if event["kind"] == "write":
                 words = " ".join(f"{w:08x}" for w in event["words"])
                 lines.append(f"W {event['done']} {event['copy']} {event['bank']} {words}")
@@ -210,7 +217,8 @@ class Builder:
             sec = event["sector"]
             if not sec["empty"]:
                 lines.append(f"C {sec['idx']} {sec['slot']} {sec['mode']} {sec['bank']} {sec['copy']} "
-                             f"{sec['llr_shift']} {sec['sync']:04x} {sec['lms']} {sec['flip']}")
+                             f"{sec['llr_shift']} {sec['sync']:04x} {sec['lms']} {sec['flip']} "
+                             f"{sec['bank_auto']}")
             for b in event["beats"]:
                 cols = " ".join(f"{a} {c} {e}" for a, c, e in b["cols"])
                 lines.append(f"B {b['gap']} {b['hist']} {b['sos']} {b['eos']} {b['empty']} {b['ncol']} "
@@ -225,7 +233,7 @@ class Builder:
             if event["kind"] in ("flush", "reset"):
                 epochs.append([])
                 continue
-            if event["kind"] == "write":
+            if event["kind"] in ("write", "entry"):
                 continue
             epochs[-1] += sector_items(event["sector"], trace)
         return epochs
@@ -377,6 +385,23 @@ def case_flush(b):
     b.sector(2500)
 
 
+def case_stale_entries(b):
+    # A bank_auto sector leaves two entries it never takes, as a cut sector could. The next
+    # sector's entries queue behind them and are reached only if the closed sector's are dropped.
+    b.entry(0, 1, 5)
+    b.entry(0, 2, 5)
+    b.entry(0, 3, 5)
+    b.entry(0, 4, 5)
+    b.entry(1, 1, 7)
+    b.entry(1, 2, 7)
+    b.sector(2100, mode=model.MODE_DUAL, bank=5, bank_auto=1)
+    b.sector(2500, mode=model.MODE_DUAL, bank=7, bank_auto=1)
+    b.entry(3, 1, 9)
+    b.entry(3, 2, 9)
+    b.sector(300, mode=model.MODE_DUAL, bank=2)
+    b.sector(1500, mode=model.MODE_DUAL, bank=9, bank_auto=1)
+
+
 def case_tables(b):
     for i in range(6):
         b.sector(2048 + 37 * i, mode=[model.MODE_DUAL, model.MODE_SRTR][i % 2], bank=(3 * i) % 16,
@@ -429,6 +454,7 @@ CASES = {
     "rewrite": (case_rewrite, dict(seed=20, rate=FULL_RATE, gnt=95)),
     "long": (case_long, dict(seed=19, rate=FULL_RATE, gnt=95)),
     "flush": (case_flush, dict(seed=17, rate=FULL_RATE, gnt=80)),
+    "stale_entries": (case_stale_entries, dict(seed=24, rate=FULL_RATE, gnt=90)),
     "tables": (case_tables, dict(seed=18, rate=FULL_RATE, gnt=100, tables="designed")),
     "lms": (case_lms, dict(seed=21, rate=FULL_RATE, gnt=90, tables="designed")),
     "lms_flip": (case_lms_flip, dict(seed=22, rate=FULL_RATE, gnt=95, tables="designed")),

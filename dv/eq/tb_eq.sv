@@ -16,6 +16,19 @@ module tb_eq;
   logic bank_gnt;
   logic [31:0] bank_rdata;
 
+  // Bank entries of bank_auto sectors, as the offset estimator would queue them
+  srdc_est_pkg::seg_bank_t entry_q[$];
+  logic seg_bank_valid;
+  srdc_est_pkg::seg_bank_t seg_bank;
+  logic seg_bank_pop;
+
+  assign seg_bank_valid = (entry_q.size() != 0);
+  assign seg_bank = seg_bank_valid ? entry_q[0] : '0;
+
+  always @(posedge clk) begin
+    if (rst_n && !flush && seg_bank_pop) void'(entry_q.pop_front());
+  end
+
   logic eq_valid;
   eq_beat_t eq_beat;
   seg_hdr_t eq_hdr;
@@ -34,9 +47,9 @@ module tb_eq;
       .bank_addr_o     (bank_addr),
       .bank_gnt_i      (bank_gnt),
       .bank_rdata_i    (bank_rdata),
-      .seg_bank_valid_i(1'b0),
-      .seg_bank_i      ('0),
-      .seg_bank_pop_o  (),
+      .seg_bank_valid_i(seg_bank_valid),
+      .seg_bank_i      (seg_bank),
+      .seg_bank_pop_o  (seg_bank_pop),
       .eq_valid_o      (eq_valid),
       .eq_beat_o       (eq_beat),
       .eq_hdr_o        (eq_hdr)
@@ -184,6 +197,9 @@ module tb_eq;
   int sync_pattern;
   int lms_en;
   int flip;
+  int bank_auto;
+  int entry_seq;
+  int entry_seg;
   int gap;
   int value;
   int flag[8];
@@ -232,7 +248,7 @@ module tb_eq;
       if (kind == "C") begin
         code = $fscanf(
             stim_fd,
-            "%d %d %d %d %d %d %h %d %d",
+            "%d %d %d %d %d %d %h %d %d %d",
             sector_idx,
             slot,
             mode,
@@ -241,7 +257,8 @@ module tb_eq;
             llr_shift,
             sync_pattern,
             lms_en,
-            flip
+            flip,
+            bank_auto
         );
         fe_valid = 1'b0;
         while (done_count + done_offset + NumSlots <= sector_idx) begin
@@ -254,6 +271,7 @@ module tb_eq;
         ctx[slot].det.lms_en = 1'b1;
         ctx[slot].fe.sync_pattern = SyncPatW'(sync_pattern);
         ctx[slot].desc.lms_en = 1'(lms_en);
+        ctx[slot].desc.bank_auto = 1'(bank_auto);
         bank_flip[slot] = 1'(flip);
       end else if (kind == "B") begin
         code = $fscanf(
@@ -302,6 +320,9 @@ module tb_eq;
         fe_valid = 1'b1;
         @(negedge clk);
         last_beat_cycle = cycle;
+      end else if (kind == "A") begin
+        code = $fscanf(stim_fd, "%d %d %d", entry_seq, entry_seg, bank_init);
+        entry_q.push_back('{seq: SeqW'(entry_seq), seg: SegIdxW'(entry_seg), bank: BankW'(bank_init)});
       end else if (kind == "W") begin
         code = $fscanf(stim_fd, "%d %d %d", sector_idx, copy, bank_init);
         fe_valid = 1'b0;

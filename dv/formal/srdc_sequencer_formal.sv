@@ -39,10 +39,12 @@ module srdc_sequencer_formal
   logic copy_busy;
   logic flush_busy;
   logic flush_done;
+  logic pair_lost;
   ctx_t [NumSlots-1:0] ctx;
   logic flush;
   logic flush_req;
   logic sec_start;
+  logic sec_first;
   logic sec_has_slot;
   logic [SlotW-1:0] sec_slot;
   logic [TagW-1:0] sec_tag;
@@ -72,6 +74,7 @@ module srdc_sequencer_formal
       .dp_reset_i        (dp_reset_i),
       .flush_busy_o      (flush_busy),
       .flush_done_o      (flush_done),
+      .pair_lost_o       (pair_lost),
       .ctx_o             (ctx),
       .flush_o           (flush),
       .flush_req_o       (flush_req),
@@ -79,6 +82,7 @@ module srdc_sequencer_formal
       .sector_done_i     (sector_done_i),
       .sector_done_info_i(sector_done_info_i),
       .sec_start_o       (sec_start),
+      .sec_first_o       (sec_first),
       .sec_has_slot_o    (sec_has_slot),
       .sec_slot_o        (sec_slot),
       .sec_tag_o         (sec_tag),

@@ -68,7 +68,8 @@ module srdc_seqregs_tb;
   logic flush, flush_req, flush_ack;
   logic sector_done;
   sector_done_t sector_done_info;
-  logic sec_start, sec_has_slot, sec_ctx_valid, sec_abort, sec_end;
+  logic sec_start, sec_first, sec_has_slot, sec_ctx_valid, sec_abort, sec_end;
+  logic pair_lost;
   logic [SlotW-1:0] sec_slot;
   logic [TagW-1:0] sec_tag;
   status_t sec_status;
@@ -114,6 +115,7 @@ module srdc_seqregs_tb;
       .dp_reset_i(dp_reset),
       .flush_busy_o(flush_busy),
       .flush_done_o(flush_done),
+      .pair_lost_o(pair_lost),
       .ctx_o(ctx),
       .flush_o(flush),
       .flush_req_o(flush_req),
@@ -121,6 +123,7 @@ module srdc_seqregs_tb;
       .sector_done_i(sector_done),
       .sector_done_info_i(sector_done_info),
       .sec_start_o(sec_start),
+      .sec_first_o(sec_first),
       .sec_has_slot_o(sec_has_slot),
       .sec_slot_o(sec_slot),
       .sec_tag_o(sec_tag),
@@ -171,6 +174,7 @@ module srdc_seqregs_tb;
       .dp_reset_o(dp_reset),
       .flush_busy_i(flush_busy),
       .flush_done_i(flush_done),
+      .pair_lost_i(pair_lost),
       .stat_push_i(stat_push),
       .stat_rec_i(stat_rec),
       .overflow_cols_i(overflow_cols),

@@ -1000,6 +1000,160 @@ task automatic test_random();
     fail("random: a status outcome never occurred");
 endtask
 
+// Sync deadline of a sector waiting for its descriptor, and the gate-rise flag of every start
+task automatic test_deadline();
+  int unsigned s;
+  int qd;
+  int aborts;
+  int starts;
+
+  // A window from sample 64 of 1,201 samples closes in sector clock 317
+  wr(16'h0118, {16'd1201, 16'd64});
+  qd = (64 + 1201 + 3) / 4;
+
+  // Gate-rise flag of a read's first sector and of the chained one
+  push_desc(161, 600, 0);
+  push_desc(162, 40, 1);
+  tick(3);
+  read_gate = 1;
+  wait_cycles_until(10, sec_start, "start");
+  expect_eq("gate-rise start", sec_first, 1);
+  tick();
+  wait_cycles_until(700, sec_start, "chained start");
+  expect_eq("chained start", sec_first, 0);
+  tick(60);
+  read_gate = 0;
+  wait_idle();
+  check_records('{rec(161), rec(162)}, "deadline first flag");
+
+  // Taken in sector clock qd-3: pairs, with the context valid in qd-1
+  read_gate = 1;
+  wait_cycles_until(10, sec_start, "late start");
+  s = cyc;
+  while (cyc != s + qd - 4) tick();
+  push_desc(163, 40, 1);
+  wait_cycles_until(10, sec_ctx_valid, "pairing at the deadline");
+  expect_eq("descriptor taken in sector clock qd-3", accept_cyc[163], s + qd - 3);
+  expect_eq("context valid in sector clock qd-1", cyc, s + qd - 1);
+  tick(60);
+  read_gate = 0;
+  wait_idle();
+  check_records('{rec(163)}, "paired in time");
+
+  // Taken in sector clock qd-2: too late, the sector aborts in qd and the read ends there
+  aborts = abort_count;
+  read_gate = 1;
+  wait_cycles_until(10, sec_start, "late start");
+  s = cyc;
+  while (cyc != s + qd - 3) tick();
+  push_desc(164, 40, 0);
+  push_desc(165, 40, 0);
+  push_desc(166, 40, 1);
+  wait_cycles_until(10, sec_abort, "deadline abort");
+  expect_eq("abort in sector clock qd", cyc, s + qd);
+  expect_eq("descriptor taken in sector clock qd-2", accept_cyc[164], s + qd - 2);
+  expect_eq("context never valid", sec_ctx_valid, 0);
+  starts = start_log.size();
+  tick(300);
+  expect_eq("no start while the gate stays high", start_log.size(), starts);
+  read_gate = 0;
+  tick(10);
+  expect_eq("one abort for the late sector", abort_count, aborts + 1);
+
+  // The gate fall after the deadline abandons nothing more
+  push_desc(167, 40, 1);
+  tick(5);
+  read_gate = 1;
+  tick(80);
+  read_gate = 0;
+  wait_idle();
+  check_records('{rec(164, DescLate), rec(165, Abandoned), rec(166, Abandoned), rec(167)},
+                "deadline late");
+
+  // A gate fall in sector clock qd-1 gives one abort, in qd
+  aborts = abort_count;
+  read_gate = 1;
+  wait_cycles_until(10, sec_start, "late start");
+  s = cyc;
+  while (cyc != s + qd - 1) tick();
+  read_gate = 0;
+  tick(2);
+  expect_eq("one abort for the fall at the deadline", abort_count, aborts + 1);
+  push_desc(168, 40, 1);
+  tick(5);
+  run_read('{169}, '{40});
+  wait_idle();
+  check_records('{rec(168, DescLate), rec(169)}, "fall at the deadline");
+endtask
+
+// More late sectors than the owed count holds: pairing is given up until a datapath reset
+task automatic test_pair_lost();
+  logic [31:0] d;
+  int starts;
+  int late_seen;
+  int n;
+
+  // The shortest window, so the deadline comes 16 clocks into each read
+  wr(16'h0118, {16'd0, 16'd64});
+  wr(AddrIntEnable, 32'h0);
+  for (int r = 0; r < 255; r++) begin
+    read_gate = 1;
+    tick(24);
+    read_gate = 0;
+    tick(2);
+  end
+  expect_eq("owed descriptors at the limit", u_sequencer.late_q, 255);
+  expect_eq("pairing kept", pair_lost, 0);
+  rd_expect(AddrStatus, 32'h0, 32'h8);
+
+  // The 256th late sector can't be counted
+  read_gate = 1;
+  tick(24);
+  read_gate = 0;
+  tick(2);
+  expect_eq("pairing lost", pair_lost, 1);
+  expect_eq("owed count held", u_sequencer.late_q, 255);
+  rd_expect(AddrStatus, 32'h8, 32'h8);
+  starts = start_log.size();
+  read_gate = 1;
+  tick(40);
+  read_gate = 0;
+  expect_eq("no start with the pairing lost", start_log.size(), starts);
+
+  // Every descriptor is retired, the first of each read DESC_LATE and the rest ABANDONED
+  for (int t = 0; t < 258; t++) push_desc(1000 + t, 40, t != 256);
+  n = 0;
+  while (retire_log.size() < 258 && n < 20000) begin
+    tick();
+    n++;
+    if (stat_push) rd(AddrStat6, d);
+  end
+  expect_eq("descriptors retired", retire_log.size(), 258);
+  late_seen = 0;
+  foreach (retire_log[i]) begin
+    if (retire_log[i] >> 16 == DescLate) late_seen++;
+    expect_eq($sformatf("retired tag %0d", i), retire_log[i] & 16'hFFFF, 1000 + i);
+  end
+  expect_eq("DESC_LATE retires", late_seen, 257);
+  expect_eq("last retire abandoned", retire_log[257] >> 16, Abandoned);
+  expect_eq("pairing still lost", pair_lost, 1);
+  wait_idle();
+  for (int i = 0; i < 16; i++) rd(AddrStat6, d);
+
+  // A datapath reset restores the pairing
+  wr(AddrCtrl, 32'h1);
+  wait_cycles_until(100, flush, "flush pulse");
+  expect_eq("pairing restored in the flush clock", pair_lost, 0);
+  expect_eq("owed count cleared", u_sequencer.late_q, 0);
+  tick(10);
+  rd_expect(AddrStatus, 32'h0, 32'h8);
+  wr(16'h0118, {16'd256, 16'd64});
+  wr(AddrStatus, 32'h1_0000);
+  run_read('{170, 171}, '{40, 40});
+  wait_idle();
+  check_records('{rec(170), rec(171)}, "after the lost pairing");
+endtask
+
 task automatic run_one(input string name, input string only);
   if (only != "" && only != name) return;
   hw_reset();
@@ -1025,6 +1179,8 @@ task automatic run_one(input string name, input string only);
     "hw_reset": test_hw_reset();
     "counters": test_counters();
     "random": test_random();
+    "deadline": test_deadline();
+    "pair_lost": test_pair_lost();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
@@ -1048,7 +1204,9 @@ task automatic run_all(input string only);
       "dp_reset_slots",
       "hw_reset",
       "counters",
-      "random"
+      "random",
+      "deadline",
+      "pair_lost"
   };
   bit found = (only == "");
   foreach (names[i]) begin

@@ -58,7 +58,7 @@ def compare(run_dir):
     beats = read_beats(run_dir)
     failures = []
     # The testbench never sets LAST, so the loop integrator runs on from sector to sector until
-    # an abort or a reset
+    # an abort, a reset or a sector that starts at a gate rise
     integ = None
     learned = False
     same_step = False
@@ -78,6 +78,8 @@ def compare(run_dir):
             nxt = sectors[n + 1]
             integ, learned = model.carry_integ(exp, nxt["start"] + nxt["ctx"] - start) or (None, False)
             same_step = nxt["cfg"]["nco_step"] == s["cfg"]["nco_step"]
+            if nxt["first"]:
+                integ = None
         got = beats.get(idx, [])
         status = (0 if s["slot"] else ST_NO_SLOT) | exp["status"]
         problems = []

@@ -27,6 +27,7 @@ TESTS = [
     ("no_hold", 15),
     ("abort_restart", 16),
     ("slip", 17),
+    ("gate_rise", 18),
 ]
 
 # Cases that may fail without failing the run, each with its reason

@@ -39,6 +39,7 @@ module srdc_timing_tb;
   logic flush_i = 1'b0;
   logic signed [SamplesPerClk-1:0][SampleW-1:0] afe_r0_i, afe_r1_i;
   logic sec_start_i = 1'b0;
+  logic sec_first_i = 1'b0;
   logic sec_ctx_valid_i = 1'b0;
   ctx_t sec_ctx_i = '0;
   logic sec_has_slot_i = 1'b0;
@@ -53,7 +54,6 @@ module srdc_timing_tb;
   status_t retire_status_i = '0;
   logic fe_valid_o;
   fe_beat_t fe_beat_o;
-  logic freeze_o;
   logic erase_inc_o;
   logic [SlotW-1:0] erase_slot_o;
   logic [NcolW-1:0] erase_cols_o;
@@ -70,6 +70,7 @@ module srdc_timing_tb;
       .afe_r0_i       (afe_r0_i),
       .afe_r1_i       (afe_r1_i),
       .sec_start_i    (sec_start_i),
+      .sec_first_i    (sec_first_i),
       .sec_ctx_valid_i(sec_ctx_valid_i),
       .sec_ctx_i      (sec_ctx_i),
       .sec_has_slot_i (sec_has_slot_i),
@@ -84,7 +85,6 @@ module srdc_timing_tb;
       .retire_status_i(retire_status_i),
       .fe_valid_o     (fe_valid_o),
       .fe_beat_o      (fe_beat_o),
-      .freeze_o       (freeze_o),
       .erase_inc_o    (erase_inc_o),
       .erase_slot_o   (erase_slot_o),
       .erase_cols_o   (erase_cols_o),
@@ -392,7 +392,7 @@ module srdc_timing_tb;
                 dut.u_timing.u_loop.trend_use, dut.u_timing.u_loop.slip_count_q,
                 dut.u_timing.u_loop.armed_use, dut.u_timing.u_loop.slip_d);
       end
-      if (freeze_o) freeze_clocks++;
+      if (dut.ing_freeze) freeze_clocks++;
       if ($signed(dut.u_timing.u_loop.step_sum_q) < $signed(28'(1 << PhaseFrac))) clamp_clocks++;
       if (sec_start_i) start_clk[cur_sector] = clk_count;
       if (sec_end_o) end_clk[cur_sector] = clk_count;
@@ -525,6 +525,7 @@ module srdc_timing_tb;
       sec_tag_i = 16'(sectors[s].tag);
       sec_status_i = sectors[s].has_slot ? '0 : status_t'(1 << StNoSlot);
       sec_start_i = 1'b1;
+      sec_first_i = (s == 0 || !sectors[s].back_to_back);
       sec_ctx_valid_i = (sectors[s].ctx_delay == 0);
       @(negedge clk_i);
       sec_start_i = 1'b0;
@@ -737,6 +738,14 @@ module srdc_timing_tb;
         phase_step_clk = 300;
         phase_step = 0.35;
       end
+      "gate_rise": begin
+        // A read that starts at a gate rise after a normal end runs from a fresh integrator
+        sectors[num_sectors++] = new_sector(ModeDual, 1500, 179);
+        sectors[num_sectors] = new_sector(ModeDual, 1500, 180);
+        sectors[num_sectors].back_to_back = 1'b0;
+        sectors[num_sectors].gap = 300;
+        num_sectors++;
+      end
       "slip": begin
         // 0.55 of a column in the second sector, which takes the first one's integrator over.
         // The loop settles a column off, 0.45 of a column the other way.
@@ -898,8 +907,9 @@ module srdc_timing_tb;
       $fwrite(fd, "sector %0d start %0d ctx %0d abort %0d end %0d mode %0d length %0d slot %0d", s,
               start_clk[s], sectors[s].ctx_delay, sectors[s].abort_at, end_clk[s], sectors[s].mode,
               sectors[s].length, sectors[s].has_slot);
-      $fwrite(fd, " slips %0d erased %0d sync %0d found %0d cut %0d", slips_seen[s],
-              erased_seen[s], sync_seen[s], sync_found_seen[s], cut[s]);
+      $fwrite(fd, " slips %0d erased %0d sync %0d found %0d cut %0d first %0d", slips_seen[s],
+              erased_seen[s], sync_seen[s], sync_found_seen[s], cut[s],
+              s == 0 || !sectors[s].back_to_back);
       $fwrite(fd, " bl_shift %0d gain_shift %0d gain_init %0d asym %0d ta_thresh %0d", c.bl_shift,
               c.gain_shift, c.gain_init, int'(c.asym), c.ta_thresh);
       $fwrite(fd, " ta_shift %0d guard %0d nco_step %0d acq_kp_shift %0d acq_ki_shift %0d",
