@@ -405,10 +405,11 @@ sequencer gives up the pairing instead. It sets ``STATUS.PAIR_LOST``, starts
 no sector at any later rise of the gate, and retires every descriptor it
 takes as if each read's sector had been late, the first descriptor of each
 read with ``DESC_LATE`` and the rest of the read with ``ABANDONED``. Only a
-datapath reset ends this. Its ``flush_o`` clock clears the count of owed
-descriptors and ``STATUS.PAIR_LOST``, and descriptors taken after it pair
-with the reads that follow. Software should therefore offer only
-descriptors of reads that start after the reset.
+datapath reset written while ``STATUS.PAIR_LOST`` is set ends this. In its
+``flush_o`` clock the count of owed descriptors is zero and
+``STATUS.PAIR_LOST`` is low, and descriptors taken after it pair with the
+reads that follow. Software should therefore offer only descriptors of
+reads that start after the reset.
 
 Errors and their outcomes
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -900,7 +901,8 @@ Writing 0 to a ``CTRL`` bit has no effect.
    * - 3
      - ``PAIR_LOST``
      - Pairing of sectors and descriptors has been given up (see `Sectors in
-       flight`_). Falls in the ``flush_o`` clock of the next datapath reset.
+       flight`_). Low from the ``flush_o`` clock of a datapath reset written
+       while it is set.
    * - 12:8
      - ``STAT_LEVEL``
      - Records in the status FIFO, 0 to 16.

@@ -44,6 +44,9 @@ Unit testbenches
        every beat with the model and checks on the model that they hold
        across an erased run, equal the table with ``lms_en`` clear, and
        restart from the table at a sector start and at a bank change.
+       ``stale_entries`` queues bank entries that a ``bank_auto`` sector
+       never takes ahead of the next sectors' entries, which then stall
+       unless the equalizer drops the entries of a sector it has closed.
    * - Detector and output
      - ``make test-detector``
      - Input buffers at legal rates and in overrun, reassembly with random
@@ -63,6 +66,13 @@ Unit testbenches
        resets with and without an open packet and with every slot live,
        hardware reset, counters, interrupts, and a
        random run that checks one record per descriptor in order.
+       ``deadline`` checks the gate-rise flag of a read's first and chained
+       sectors, a late descriptor taken in sector clock qd-3 (paired) and
+       qd-2 (``DESC_LATE``, abort in qd, no start while the gate stays high,
+       the rest of the read ``ABANDONED`` and nothing more at the later gate
+       fall), and a gate fall in qd-1. ``pair_lost`` runs 255 reads without a
+       descriptor and a 256th, then checks ``STATUS.PAIR_LOST``, no start,
+       every descriptor retired, and normal pairing after a datapath reset.
    * - Timing recovery
      - ``make test-timing``
      - Each mode with frequency offset, modes changing with no gap, the sync
@@ -74,7 +84,9 @@ Unit testbenches
        value that a run short of the first narrow gear hands on. ``slip`` jumps the
        phase by 0.55 of a column in the data of the second of two sectors,
        which takes the integrator over, and expects at least one counted
-       slip there and none in the first.
+       slip there and none in the first. ``gate_rise`` starts the second of
+       two sectors at a gate rise after a normal end, and its lanes must
+       match the model run from a zero integrator.
 
 Top-level tests
 ---------------
