@@ -322,7 +322,8 @@ module tb_eq;
         last_beat_cycle = cycle;
       end else if (kind == "A") begin
         code = $fscanf(stim_fd, "%d %d %d", entry_seq, entry_seg, bank_init);
-        entry_q.push_back('{seq: SeqW'(entry_seq), seg: SegIdxW'(entry_seg), bank: BankW'(bank_init)});
+        entry_q.push_back('{seq: SeqW'(entry_seq), seg: SegIdxW'(entry_seg),
+                          bank: BankW'(bank_init)});
       end else if (kind == "W") begin
         code = $fscanf(stim_fd, "%d %d %d", sector_idx, copy, bank_init);
         fe_valid = 1'b0;
