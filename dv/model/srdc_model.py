@@ -496,6 +496,7 @@ TREND_SHIFT = 10
 SLIP_UNIT = 13
 SLIP_LEAK_MAX = 15
 ABORT_GAP = 16
+OWED_MAX = 255
 DIST_MAX = 511
 
 ST_SYNC_MISS = 1 << 0
@@ -1200,11 +1201,17 @@ def sequence(afe, gate, descs, writes):
     after_last = False
     gate_prev = True
     last_abort = None
-    # The run whose loop integrator the next run takes over, None after an abort, a reset or LAST
+    # The run whose loop integrator the next sector of the read takes over, None after an abort, a
+    # reset or LAST
     carry = {"sector": None}
 
     def retire(desc, status):
         packets.append({"desc": desc, "status": status, "retired": True})
+
+    def owe_descriptor():
+        if claims.count("late") >= OWED_MAX:
+            raise NotImplementedError(f"a sector turns DESC_LATE with {OWED_MAX} descriptors owed, so pairing is given up")
+        claims.append("late")
 
     def pair(sector, desc, valid):
         sector["desc"] = desc
@@ -1212,7 +1219,8 @@ def sequence(afe, gate, descs, writes):
         if last_abort is not None:
             valid = max(valid, last_abort + ABORT_GAP)
         sector["qv"] = valid - sector["start"]
-        before = carry["sector"]
+        # A run that starts from a gate rise starts fresh, since the next read can be on another track
+        before = None if sector["fresh"] else carry["sector"]
         taken = carry_integ(before["fe"], valid - before["start"]) if before else None
         sector["integ0"] = taken[0] if taken else 0
         sector["carried"] = bool(taken and taken[1]) and before["cfg"]["nco_step"] == sector["cfg"]["nco_step"]
@@ -1234,7 +1242,7 @@ def sequence(afe, gate, descs, writes):
             carry["sector"] = None
         if t == regs.flush_at and current is not None:
             if current["desc"] is None:
-                claims.append("late")
+                owe_descriptor()
             elif not current["desc"]["last"]:
                 claims.append("abandon")
             current = None
@@ -1252,7 +1260,7 @@ def sequence(afe, gate, descs, writes):
                 last_abort = t + 1
                 carry["sector"] = None
                 if current["desc"] is None:
-                    claims.append("late")
+                    owe_descriptor()
                 else:
                     qa = t + 1 - current["start"]
                     if qa <= current["fe"]["qe"]:
@@ -1267,6 +1275,14 @@ def sequence(afe, gate, descs, writes):
                 start_next = level and not last
                 after_last = bool(last)
                 current = None
+
+        # No descriptor by the sync deadline: the sector is DESC_LATE and ends as if the gate had
+        # fallen, and so does its read
+        if current is not None and current["desc"] is None and t + 1 - current["start"] >= current["deadline"]:
+            last_abort = t + 1
+            carry["sector"] = None
+            owe_descriptor()
+            current = None
 
         # Descriptors owed to retired reads go first
         while claims and queue:
@@ -1293,7 +1309,9 @@ def sequence(afe, gate, descs, writes):
             regs.take_swap()
             tables = {entry: list(words) for entry, words in regs.copies[regs.active].items()}
             thr = dict(regs.thr[regs.active])
-            current = {"start": t + 1, "desc": None, "tables": tables, "thr": thr, "retired": False}
+            window_end = regs.cfg["sync_win_start"] + regs.cfg["sync_win_len"]
+            current = {"start": t + 1, "desc": None, "tables": tables, "thr": thr, "retired": False, "fresh": not start_next,
+                       "deadline": -(-window_end // 4)}
             if not claims and queue:
                 pair(current, queue.pop(0), t + 1)
         gate_prev = level

@@ -873,6 +873,41 @@ def test_late_descriptor_pairs_or_is_retired():
     assert packets[0]["retired"] and packets[0]["status"] == model.ST_DESC_LATE
 
 
+def test_late_descriptor_must_come_by_the_sync_deadline():
+    # The window ends at sample 1,264, so the deadline is sector clock 316
+    afe = np.zeros((2, 3000, 4), dtype=np.int64)
+    gate = gate_window(3000, 999, 2990)
+    writes = [(0, 0x0118, (1200 << 16) | 64)]
+    descs = [descriptor(1313, 5, last=0), descriptor(1320, 6, last=1)]
+    packets = model.sequence(afe, gate, descs, writes)
+    assert packets[0]["start"] == 1000 and packets[0]["qv"] == 315
+    assert packets[0]["fe"]["status"] == model.ST_SYNC_MISS
+    assert packets[1]["start"] == 1000 + packets[0]["fe"]["qe"] + 21
+
+    # One clock later the sector is DESC_LATE, the read ends with it and the gate, still high,
+    # starts nothing more, so descriptor 7 stays queued
+    descs = [descriptor(1314, 5, last=0), descriptor(1320, 6, last=1), descriptor(1400, 7, last=1)]
+    packets = model.sequence(afe, gate, descs, writes)
+    assert [(p["desc"]["tag"], p["status"]) for p in packets] == [(5, model.ST_DESC_LATE), (6, model.ST_ABANDONED)]
+
+    # Descriptor 7 starts the next read, which waits for no deadline of an earlier sector
+    gate[1500:1600] = False
+    packets = model.sequence(afe, gate, descs, writes)
+    assert [p["desc"]["tag"] for p in packets] == [5, 6, 7]
+    assert packets[2]["start"] == 1601 and not packets[2]["retired"] and packets[2]["qv"] == 0
+    assert packets[2]["integ0"] == 0
+
+
+def test_gate_fall_before_the_sync_deadline_gives_one_late_sector():
+    afe = np.zeros((2, 3000, 4), dtype=np.int64)
+    writes = [(0, 0x0118, (1200 << 16) | 64)]
+    descs = [descriptor(2000, 5, last=1), descriptor(2001, 6, last=1)]
+    # The fall in sector clock 315 aborts in clock 316, the deadline
+    gate = gate_window(3000, 999, 1315)
+    packets = model.sequence(afe, gate, descs, writes)
+    assert [(p["desc"]["tag"], p["status"]) for p in packets] == [(5, model.ST_DESC_LATE)]
+
+
 def test_run_starts_sixteen_clocks_after_an_abort():
     # The gate falls in clock 150 (abort in 151) and rises in clock 153, so the next sector
     # starts in clock 154 and runs from sector clock 13
@@ -1000,6 +1035,31 @@ def test_loop_integrator_is_carried_within_a_read():
 
     # The second descriptor had LAST, so the next read starts from zero
     assert third["integ0"] == 0
+
+
+def test_gate_fall_in_the_end_clock_gives_a_fresh_run_at_the_next_rise():
+    rng = np.random.default_rng(5)
+    afe = rng.integers(-60, 60, (2, 3000, 4))
+    gate = gate_window(3000, 100, 2950)
+    descs = [descriptor(3, 1, last=0), descriptor(4, 2, last=1), descriptor(5, 3, last=1)]
+    writes = [(0, 0x0110, (128 << 16) | 12)]
+    first = model.sequence(afe, gate, descs, writes)[0]
+    assert model.carry_integ(first["fe"], first["fe"]["qe"] + 21)[0] != 0
+
+    # The gate falls in the sec_end clock of the first sector and rises again 100 clocks later
+    gate[first["end"] : first["end"] + 100] = False
+    packets = model.sequence(afe, gate, descs, writes)
+    assert [(p["desc"]["tag"], p["retired"]) for p in packets] == [(1, False), (2, True), (3, False)]
+    assert packets[0]["fe"]["status"] == model.ST_SYNC_MISS
+    assert packets[1]["status"] == model.ST_ABANDONED
+    assert packets[2]["start"] == first["end"] + 101
+    assert packets[2]["integ0"] == 0 and not packets[2]["carried"]
+
+    # One clock earlier the fall is an abort, which clears the integrator as before
+    gate = gate_window(3000, 100, 2950)
+    gate[first["end"] - 1 : first["end"] + 100] = False
+    packets = model.sequence(afe, gate, descs, writes)
+    assert packets[2]["start"] == first["end"] + 101 and packets[2]["integ0"] == 0
 
 
 def test_short_run_passes_its_start_integrator_on():
