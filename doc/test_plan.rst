@@ -215,6 +215,30 @@ that a segment stream keeps one bank.
    * - ``gain_loop``
      - The gain loop running with a slow gain (``gain_shift`` 12), where
        every other test holds it at exactly 1.
+   * - ``eq_cut_auto``
+     - Four back-to-back 4,096-column dual-reader sectors with ``bank_auto``.
+       The testbench stalls the equalizer for 400 clocks from column 1,100 of
+       the second, which must come out with ``OVERRUN`` and a cut inside
+       segment 1. The estimator's reports and record for it must be those of
+       the windows before the cut, and the sectors after it must be bit-exact
+       and must not hang.
+   * - ``desc_stall``
+     - Output held not ready over a read of 40 back-to-back 4 KiB
+       dual-reader sectors, so that the descriptor port closes at 32 in
+       flight and sector 32 starts without a descriptor. The output resumes
+       2,000 clocks into sector 35, past the whole extent of sector 32, which
+       must be ``DESC_LATE`` at its sync deadline, with the rest of the read
+       ``ABANDONED``. A read of two sectors follows. Every sector has its tag written into
+       data columns 64 to 127, four columns of both tracks to a bit, and the
+       runner decodes it from every packet long enough and checks it against
+       the packet's tag.
+   * - ``gate_fall_end``
+     - A read at +0.1% whose gate falls in the ``sec_end`` clock of its
+       second sector, placed from the sequencer's ports at the first
+       sector's end, then a read at -0.1%. The second sector must end
+       normally and the third be ``ABANDONED``. The next read must start
+       with a fresh loop, decode within the bit-error limit, and count no
+       loop slip.
 
 Lock limits
 -----------

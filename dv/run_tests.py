@@ -42,6 +42,18 @@ KNOWN_ISSUES["lms 29"] = (
     "with LMS off by DET.LMS_EN the conventional sector (tag 258) decodes 211 bit errors in 4,080 "
     "bits, 5.2% against the testbench's 5% limit for conventional sectors. The output matches "
     "the model, which keeps the table coefficients, so the register enable works")
+KNOWN_ISSUES["eq_cut_auto"] = (
+    "the estimator still decides every window of a sector that the elastic buffer cut in segment 1 "
+    "and pushes bank entries for its lost segments. The bank FIFO overflows (BankFifoRoom), the "
+    "next sector's segment 1 waits behind the stale entries and the watchdog ends the run")
+KNOWN_ISSUES["desc_stall"] = (
+    "a sector that starts without a descriptor while the port is closed still pairs when the "
+    "output resumes, after its sync window and its whole extent, and ends there. The next sector "
+    "starts inside another media sector and decodes half its bits wrong under clean status")
+KNOWN_ISSUES["gate_fall_end"] = (
+    "a read whose gate rose after a gate fall in the sec_end clock starts from the integrator of "
+    "the read before, 0.2% off. It holds lock but counts a loop slip and differs from the model, "
+    "which starts it fresh")
 KNOWN_ISSUES["asperity_relock_all 25"] = (
     "conventional-mode timing loop loses lock at 0.1% frequency offset before the asperities "
     "(errors reach one half of the bits from about column 700), so relock cannot be judged")
@@ -64,6 +76,15 @@ COVERAGE_FILES = ["dv/tb/srdc_tb_cover.sv"]
 
 # Tests whose sectors run in more than one mode, so the bank holds one entry per mode
 MIXED_TESTS = {"throughput", "lms", "mode_change", "lock_hold", "asperity_relock_all"}
+
+# Tests whose estimator checks follow the elastic-buffer cut of each OVERRUN sector, after as many
+# columns as its packet holds
+EB_CUT_TESTS = {"eq_cut_auto"}
+
+# Tests whose sectors carry their tag in the data (the testbench's number_bit)
+NUMBERED_TESTS = {"desc_stall"}
+NUMBER_FIRST = 64
+NUMBER_REPEAT = 4
 
 
 def read_test_list(path, long_runs):
@@ -264,6 +285,35 @@ def compare(out, expected, lenient, flushed=frozenset(), resets=0):
     return problems
 
 
+def number_scramble(column, track):
+    return ((column * 40503 + track * 30011) >> 7) & 1
+
+
+def media_numbers(out):
+    """Tag written into the data of the media sector that each packet was decoded from, by a
+    majority of the copies of each bit, against the packet's own tag."""
+    problems = []
+    checked = 0
+    for index, packet in enumerate(packets(out)):
+        tracks = ([], [])
+        for lane, byte in packet["bytes"]:
+            tracks[lane % 2].append(byte >> 7 & 1)
+        if len(tracks[1]) < NUMBER_FIRST + 16 * NUMBER_REPEAT:
+            continue
+        number = 0
+        for bit in range(16):
+            first = NUMBER_FIRST + bit * NUMBER_REPEAT
+            votes = sum(tracks[t][c] ^ number_scramble(c, t) for c in range(first, first + NUMBER_REPEAT)
+                        for t in range(2))
+            number = number << 1 | (votes > NUMBER_REPEAT)
+        checked += 1
+        if number != packet["tag"]:
+            problems.append(f"packet {index} tag {packet['tag']} holds the data of media sector {number}")
+    if checked == 0:
+        problems.append("no packet long enough to hold its sector number")
+    return problems
+
+
 # Head-offset estimator
 
 def write_thr_script(path):
@@ -292,9 +342,22 @@ def record_fields(folder):
     return records
 
 
-def compare_estimator(folder, test, flushed, cut):
+def windows_before_cut(est, columns):
+    """Model outcome of a sector that the elastic buffer cut after so many columns: window w
+    decides only if data beat 64w + 64 was kept, and the record counts those windows alone."""
+    kept_beats = columns // 4
+    decided = [b for w, b in enumerate(est["in_force"]) if b is not None and 64 * w + 64 < kept_beats]
+    record = {"final_bin": decided[-1] if decided else 0, "bin_valid": int(bool(decided)),
+              "hist": [min(decided.count(b), 255) for b in range(16)]}
+    return decided, record
+
+
+def compare_estimator(folder, test, flushed, cut, overrun=None):
     """Segment banks, window reports and record fields against the model, then the directed
-    test's own conditions on the model's windows."""
+    test's own conditions on the model's windows. The model does not see a sector cut in the
+    elastic buffer, so for such a sector (overrun, tag to kept columns) the reports and the
+    record are those of the windows before the cut and the segment banks a prefix."""
+    overrun = overrun or {}
     expected = json.loads((folder / "expected_bins.json").read_text())
     streams = {}
     for tag, seg, bank in read_lines(folder / "eq_banks.txt"):
@@ -308,11 +371,15 @@ def compare_estimator(folder, test, flushed, cut):
         tag = est["tag"]
         if tag in flushed or est.get("unknown"):
             continue
+        tag_cut = cut or tag in overrun
         want = list(enumerate(est["seg_banks"]))
         got = streams.get(tag, [])
-        if got != want and not (cut and got == want[: len(got)]):
+        if got != want and not (tag_cut and got == want[: len(got)]):
             problems.append(f"tag {tag}: segment banks {[b for _, b in got]}, model {est['seg_banks']}")
         decided = [b for b in est["in_force"] if b is not None]
+        model = {key: est[key] for key in ("final_bin", "bin_valid", "hist")}
+        if tag in overrun:
+            decided, model = windows_before_cut(est, overrun[tag])
         got = reports.get(tag, [])
         if got != decided and not (cut and got == decided[: len(got)]):
             problems.append(f"tag {tag}: window bins {got}, model {decided}")
@@ -320,7 +387,6 @@ def compare_estimator(folder, test, flushed, cut):
             if cut and record["status"] & CUT_STATUS:
                 continue
             fields = {key: record[key] for key in ("final_bin", "bin_valid", "hist")}
-            model = {key: est[key] for key in ("final_bin", "bin_valid", "hist")}
             if fields != model:
                 problems.append(f"tag {tag}: record {fields}, model {model}")
     problems += directed_checks(test["name"], expected, records)
@@ -430,6 +496,10 @@ def run_checks(test, binary, banks_info, args):
     missing = [f for f in ("afe.bin", "desc.txt", "apb.txt", "out.txt") if not (folder / f).exists()]
     if missing:
         return False, "; ".join(problems + ["missing " + ", ".join(missing)])
+    if name in NUMBERED_TESTS:
+        numbers = media_numbers(folder / "out.txt")
+        if numbers:
+            problems.append("media sectors: " + "; ".join(numbers[:3]))
 
     # Reference model on the same stimulus
     if args.no_model:
@@ -453,7 +523,9 @@ def run_checks(test, binary, banks_info, args):
     slips = compare_slips(folder)
     if slips:
         problems.append("records: " + "; ".join(slips[:3]))
-    estimator = compare_estimator(folder, test, flushed, "lenient" in test["options"] or resets > 0)
+    overrun = {p["tag"]: len(p["bytes"]) // 2 for p in packets(folder / "out.txt")
+               if p["status"] & ST_OVERRUN and name in EB_CUT_TESTS}
+    estimator = compare_estimator(folder, test, flushed, "lenient" in test["options"] or resets > 0, overrun)
     if estimator:
         problems.append("estimator: " + "; ".join(estimator[:3]))
     if problems:

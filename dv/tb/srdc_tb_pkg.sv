@@ -89,6 +89,8 @@ package srdc_tb_pkg;
     int gate_fall_col = -1;  // data column at which the gate falls, or -1
     real data_offset[$];  // head offset of each data column, where it differs from offset_nm
     int gate_fall_lead = 0;  // columns before data column 0 at which the gate falls, or 0
+    real freq_offset = 0.0;  // writer frequency offset of this sector, added to the plant's
+    bit numbered;  // tag written into data columns NumberFirst on, see number_bit
 
     // Filled by the plant
     int first_col;  // media column of the first preamble column
@@ -98,6 +100,19 @@ package srdc_tb_pkg;
     int col_clock[$];  // clock holding the last sample of each data column
     bit [1:0] bits[$];  // written bits of tracks 1:0 per data column
   endclass
+
+  // Sector number written into the data, so that a packet's decisions tell which media sector they
+  // came from. Each tag bit, most significant first, covers NumberRepeat columns of both tracks,
+  // scrambled so that the data stays random-looking.
+  localparam int NumberFirst = 64;
+  localparam int NumberRepeat = 4;
+  localparam int NumberCols = 16 * NumberRepeat;
+
+  function automatic bit number_bit(int tag, int column, int track);
+    int index = (column - NumberFirst) / NumberRepeat;
+    bit scramble = 1'(((column * 40503 + track * 30011) >>> 7) & 1);
+    return 1'((tag >> (15 - index)) & 1) ^ scramble;
+  endfunction
 
   // Descriptors in the order the block took them
   class sector_log;
@@ -179,28 +194,35 @@ package srdc_tb_pkg;
       foreach (reads[r]) begin
         sector_plan first = reads[r].sectors[0];
         for (int c = 0; c < reads[r].gap_cols; c++)
-        add_column(random_column(), ModeDual, first.rate, first.offset_nm);
+        add_column(random_column(), ModeDual, first.rate * (1.0 + first.freq_offset),
+                   first.offset_nm);
         foreach (reads[r].sectors[s]) begin
           sector_plan sec = reads[r].sectors[s];
+          real media_rate = sec.rate * (1.0 + sec.freq_offset);
           sec.first_col = col_bits.size();
           for (int c = 0; c < preamble_len; c++)
-          add_column(((c % 4) < 2) ? '1 : '0, sec.mode, sec.rate, sec.offset_nm);
+          add_column(((c % 4) < 2) ? '1 : '0, sec.mode, media_rate, sec.offset_nm);
           for (int c = 0; c < 16; c++) begin
             bit mark_bit = sec.sync_destroyed ? ((preamble_len + c) % 4 < 2) : sync_pattern[15-c];
-            add_column(mark_bit ? '1 : '0, sec.mode, sec.rate, sec.offset_nm);
+            add_column(mark_bit ? '1 : '0, sec.mode, media_rate, sec.offset_nm);
           end
           sec.data_col = col_bits.size();
           sec.bits.delete();
           for (int c = 0; c < sec.length; c++) begin
             bit [NumMediaTracks-1:0] bits = random_column();
-            add_column(bits, sec.mode, sec.rate,
+            if (sec.numbered && c >= NumberFirst && c < NumberFirst + NumberCols) begin
+              bits[1] = number_bit(sec.tag, c, 0);
+              bits[2] = number_bit(sec.tag, c, 1);
+            end
+            add_column(bits, sec.mode, media_rate,
                        c < sec.data_offset.size() ? sec.data_offset[c] : sec.offset_nm);
             sec.bits.push_back(bits[2:1]);
           end
         end
         for (int c = 0; c < reads[r].tail_cols; c++) begin
           sector_plan last = reads[r].sectors[$];
-          add_column(random_column(), last.mode, last.rate, last.offset_nm);
+          add_column(random_column(), last.mode, last.rate * (1.0 + last.freq_offset),
+                     last.offset_nm);
         end
       end
       for (int c = 0; c < 600; c++) add_column(random_column(), ModeDual, 2.0, 0.0);

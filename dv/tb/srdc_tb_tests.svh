@@ -1205,6 +1205,180 @@ task automatic test_gain_loop();
   run_reads();
 endtask
 
+// An equalizer stall that cuts a bank_auto sector inside segment 1. The estimator must leave no
+// bank entry behind for the cut sector, so the bank_auto sectors after it decode bit-exact.
+localparam int CutStallColumn = 1100;
+
+task automatic test_eq_cut_auto();
+  read_plan read;
+  sector_plan cut;
+  int kept;
+  logic [31:0] value;
+  checker_setup();
+  read = new_read(ModeDual, '{4096, 4096, 4096, 4096});
+  foreach (read.sectors[s]) read.sectors[s].bank_auto = 1;
+  cut = read.sectors[1];
+  fork
+    watch_elastic_buffer();
+  join_none
+  play_reads();
+  fork
+    follow_rates();
+  join_none
+
+  wait_play_clock(cut.col_clock[CutStallColumn]);
+  packet_check.check_latency = 0;
+  force dut.u_eq2d.u_ctrl.go = 1'b0;
+  repeat (EqStallClocks) @(posedge clk);
+  release dut.u_eq2d.u_ctrl.go;
+  drain();
+  read_records();
+
+  apb.read_ok(RegCntEbLost, value);
+  kept = packet_check.packet_columns.exists(cut.tag) ? packet_check.packet_columns[cut.tag] : -1;
+  $display("eq_cut_auto: tag %0d cut after %0d columns, %0d sectors cut, CNT_EB_LOST %0d", cut.tag,
+           kept, eb_losses, value);
+  if (eb_losses != 1 || value != 1) begin
+    $error("%0d sectors cut and CNT_EB_LOST %0d after one stall", eb_losses, value);
+    errors++;
+  end
+  if (kept < 1024 || kept >= 2048) begin
+    $error("tag %0d kept %0d columns, so the cut is not inside segment 1", cut.tag, kept);
+    errors++;
+  end
+  foreach (read.sectors[s])
+    expect_status(read.sectors[s].tag, read.sectors[s] == cut ? SectorOverrun : 0);
+  if (packet_check.records != read.sectors.size()) begin
+    $error("%0d status records for %0d sectors", packet_check.records, read.sectors.size());
+    errors++;
+  end
+endtask
+
+// The output held not ready over a long read of 4 KiB sectors, so that the descriptor port closes
+// at 32 sectors in flight and sector 32 starts without a descriptor. The output resumes in sector
+// 35, past the whole extent of sector 32, so that a descriptor pairing then would place the rest of
+// the read wrongly. Every sector carries its tag in its data, and the runner checks each packet's
+// decisions against its tag.
+localparam int StallReadSectors = 40;
+localparam int StallSectorLength = 16384;
+localparam int StallEndSector = MaxInFlight + 3;
+localparam int StallEndClocks = 2000;
+
+task automatic test_desc_stall();
+  read_plan read;
+  read_plan next_read;
+  sector_plan late;
+  int lengths[$];
+  packet_check.check_latency = 0;
+  checker_setup();
+  repeat (StallReadSectors) lengths.push_back(StallSectorLength);
+  read = new_read(ModeDual, lengths);
+  next_read = new_read(ModeDual, '{4096, 4096});
+  foreach (reads[r]) foreach (reads[r].sectors[s]) reads[r].sectors[s].numbered = 1;
+  late = read.sectors[MaxInFlight];
+  sink.hold_low = 1;
+  play_reads();
+  fork
+    follow_rates();
+  join_none
+
+  wait_play_clock(read.sectors[StallEndSector].start_clock + StallEndClocks);
+  $display("desc_stall: %0d descriptors taken when the output resumes in the media of tag %0d",
+           ctrl.accepted.items.size(), read.sectors[StallEndSector].tag);
+  if (ctrl.accepted.items.size() != MaxInFlight) begin
+    $error("%0d descriptors taken with the output held, the port should close at %0d",
+           ctrl.accepted.items.size(), MaxInFlight);
+    errors++;
+  end
+  sink.hold_low = 0;
+  drain();
+  read_records();
+
+  // Outcome in descriptor order: slots, then no slot, the late sector and the abandoned rest
+  foreach (read.sectors[s]) begin
+    int status = packet_check.closing_status(read.sectors[s].tag);
+    int expected = s < 8 ? SectorOverflow : s < MaxInFlight ? SectorNoSlot :
+        s == MaxInFlight ? SectorDescLate : SectorAbandoned;
+    if (status != expected) begin
+      $error("tag %0d (sector %0d of the read) closed with status 0x%02x, expected 0x%02x",
+             read.sectors[s].tag, s, status, expected);
+      errors++;
+    end
+  end
+  foreach (next_read.sectors[s]) expect_status(next_read.sectors[s].tag, 0);
+endtask
+
+// A read at +0.1% whose gate falls in the sec_end clock of its second sector, then a read at
+// -0.1%. The next read starts at the gate rise, so its loop must start fresh, hold lock and count
+// no slip. The sequencer's ports give the clock of the first sector end, and the gate of the
+// second is moved to fall in the predicted clock.
+int sequencer_rises[$];
+int sequencer_ends[$];
+
+task automatic watch_sequencer();
+  forever begin
+    @(posedge clk);
+    if (rst_n && dut.u_sequencer.read_gate_i && sequencer_rises.size() == 0)
+      sequencer_rises.push_back(play_clock);
+    if (rst_n && dut.u_sequencer.sec_end_i) sequencer_ends.push_back(play_clock);
+  end
+endtask
+
+task automatic test_gate_fall_end();
+  read_plan first_read;
+  read_plan next_read;
+  sector_plan ended;
+  int gate_lag;
+  int end_lag;
+  int fall;
+  checker_setup();
+  first_read = new_read(ModeDual, '{4096, 4096, 4096});
+  next_read  = new_read(ModeDual, '{4096, 4096});
+  foreach (first_read.sectors[s]) first_read.sectors[s].freq_offset = 0.001;
+  foreach (next_read.sectors[s]) next_read.sectors[s].freq_offset = -0.001;
+  ended = first_read.sectors[1];
+  fork
+    watch_sequencer();
+  join_none
+  play_reads();
+  fork
+    follow_rates();
+  join_none
+
+  // Clocks from the plant's gate to the sequencer, and from a last column to its sec_end
+  while (sequencer_ends.size() == 0 && play_clock < ended.col_clock[0]) @(posedge clk);
+  if (sequencer_ends.size() == 0 || sequencer_rises.size() == 0) begin
+    $error("no sector end before the data of tag %0d", ended.tag);
+    errors++;
+    drain();
+    return;
+  end
+  gate_lag = sequencer_rises[0] - first_read.rise_clock;
+  end_lag = sequencer_ends[0] - first_read.sectors[0].col_clock[$];
+  fall = ended.col_clock[$] + end_lag - gate_lag;
+  $display(
+      "gate_fall_end: gate %0d clocks to the sequencer, sec_end %0d clocks after the last column, gate falls at clock %0d",
+      gate_lag, end_lag, fall);
+  for (int clock = fall; clock < first_read.fall_clock; clock++) plant.gate[clock] = 0;
+  first_read.fall_clock = fall;
+  drain();
+  read_records();
+
+  // A fall in the sec_end clock ends the sector normally and abandons the rest of the read
+  expect_status(first_read.sectors[0].tag, 0);
+  expect_status(ended.tag, 0);
+  expect_status(first_read.sectors[2].tag, SectorAbandoned);
+  foreach (next_read.sectors[s]) begin
+    int tag = next_read.sectors[s].tag;
+    int slips = record_slips.exists(tag) ? record_slips[tag] : -1;
+    expect_status(tag, 0);
+    if (slips != 0) begin
+      $error("tag %0d after the gate rise counts %0d loop slips", tag, slips);
+      errors++;
+    end
+  end
+endtask
+
 task automatic run_test();
   void'($value$plusargs("bank=%d", default_bank));
   mode_bank = '{default_bank, default_bank, default_bank};
@@ -1269,6 +1443,9 @@ task automatic run_test();
     "slots_full": test_slots_full();
     "gate_fall_early": test_gate_fall_early();
     "gain_loop": test_gain_loop();
+    "eq_cut_auto": test_eq_cut_auto();
+    "desc_stall": test_desc_stall();
+    "gate_fall_end": test_gate_fall_end();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
 endtask
