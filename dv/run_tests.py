@@ -42,18 +42,6 @@ KNOWN_ISSUES["lms 29"] = (
     "with LMS off by DET.LMS_EN the conventional sector (tag 258) decodes 211 bit errors in 4,080 "
     "bits, 5.2% against the testbench's 5% limit for conventional sectors. The output matches "
     "the model, which keeps the table coefficients, so the register enable works")
-KNOWN_ISSUES["eq_cut_auto"] = (
-    "the estimator still decides every window of a sector that the elastic buffer cut in segment 1 "
-    "and pushes bank entries for its lost segments. The bank FIFO overflows (BankFifoRoom), the "
-    "next sector's segment 1 waits behind the stale entries and the watchdog ends the run")
-KNOWN_ISSUES["desc_stall"] = (
-    "a sector that starts without a descriptor while the port is closed still pairs when the "
-    "output resumes, after its sync window and its whole extent, and ends there. The next sector "
-    "starts inside another media sector and decodes half its bits wrong under clean status")
-KNOWN_ISSUES["gate_fall_end"] = (
-    "a read whose gate rose after a gate fall in the sec_end clock starts from the integrator of "
-    "the read before, 0.2% off. It holds lock but counts a loop slip and differs from the model, "
-    "which starts it fresh")
 KNOWN_ISSUES["asperity_relock_all 25"] = (
     "conventional-mode timing loop loses lock at 0.1% frequency offset before the asperities "
     "(errors reach one half of the bits from about column 700), so relock cannot be judged")
