@@ -22,10 +22,11 @@ from draw import read_table  # noqa: E402
 # drops an assumption, so it must fail, or the proof next to it says nothing.
 PROOFS = {
     "srdc_fifo.sby": {"depth4": "PASS", "depth3": "PASS", "control": "FAIL"},
-    "srdc_out_fifo.sby": {"proof": "PASS", "order": "PASS", "control_close": "FAIL", "control_order": "FAIL"},
+    "srdc_out_fifo.sby": {"proof": "PASS", "order": "PASS", "flush": "PASS", "control_close": "FAIL",
+                          "control_order": "FAIL", "control_flush": "FAIL"},
     "srdc_sova.sby": {"proof": "PASS", "control": "FAIL"},
-    "srdc_sequencer.sby": {"proof": "PASS", "control": "FAIL"},
-    "srdc_reassembly.sby": {"proof": "PASS", "control": "FAIL"},
+    "srdc_sequencer.sby": {"proof": "PASS", "control": "FAIL", "control_track": "FAIL"},
+    "srdc_reassembly.sby": {"proof": "PASS", "order": "PASS", "control": "FAIL", "control_order": "FAIL"},
 }
 
 # Rows of the mutant table proved equivalent by prove.py. Every waived row must be here.
@@ -86,7 +87,7 @@ def build_wrappers(timeout):
     results = []
     for top, sources in WRAPPERS.items():
         command = ["verilator", "--lint-only", "-Wall", "--assert", f"-I{ROOT / 'rtl'}", f"-I{HERE}",
-                   "-DORDER", str(ROOT / "rtl" / "lint.vlt"), str(HERE / "lint.vlt"), "--top-module", top]
+                   "-DORDER", "-DFLUSH", str(ROOT / "rtl" / "lint.vlt"), str(HERE / "lint.vlt"), "--top-module", top]
         command += [str(ROOT / "rtl" / source) for source in sources] + [str(HERE / f"{top}.sv")]
         code, seconds = run(command, ROOT, WORK / f"{top}_verilator.log", timeout)
         status = {0: "PASS", None: "TIMEOUT"}.get(code, "FAIL")

@@ -146,6 +146,62 @@ module srdc_out_fifo_formal
   `FORMAL_ASSERT(WrittenColumnsPrefix, !(dropped_q && u_out_fifo.wr_en) || written_keep == '0,
                  clk_i, rst_ni)
 
+`ifdef FLUSH
+  // Closing beat of a datapath reset request
+  // We follow the packet open at the port. Under a request the beat presented when it came may
+  // still leave, and any other beat must be the TKEEP-zero closing beat of the open packet with
+  // TRUNCATED. The acknowledge comes only once no packet is open, and nothing leaves after it.
+  logic port_pop, port_open_q, request_q, presented_q, flush_acked_q;
+  logic [TagW-1:0] port_tag_q;
+  logic [1:0] request_pops_q;
+  logic presented_beat, cut_beat;
+  status_t port_status;
+
+  assign port_pop = tvalid && m_axis_tready_i;
+  assign port_status = tuser[AxisUserW-1-:StatusW];
+`ifndef CONTROL_FLUSH
+  assign presented_beat = request_q ? presented_q && request_pops_q == '0 : tvalid;
+`else
+  // Control run: the presented beat is taken for a closing beat
+  assign presented_beat = 1'b0;
+`endif
+  assign cut_beat = flush_req_i && port_pop && !presented_beat;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_open_q    <= 1'b0;
+      port_tag_q     <= '0;
+      request_q      <= 1'b0;
+      presented_q    <= 1'b0;
+      request_pops_q <= '0;
+      flush_acked_q  <= 1'b0;
+    end else if (flush_i) begin
+      port_open_q    <= 1'b0;
+      request_q      <= 1'b0;
+      request_pops_q <= '0;
+      flush_acked_q  <= 1'b0;
+    end else begin
+      if (port_pop) begin
+        port_open_q <= !tlast;
+        port_tag_q  <= tuser[TagW-1:0];
+      end
+      request_q <= flush_req_i;
+      if (flush_req_i && !request_q) presented_q <= tvalid;
+      if (!flush_req_i) request_pops_q <= '0;
+      else if (port_pop && request_pops_q != 2'd3) request_pops_q <= request_pops_q + 1'b1;
+      flush_acked_q <= flush_req_i && (flush_acked_q || flush_ack);
+    end
+  end
+
+  `FORMAL_ASSERT(
+      CutBeatClosesOpenPacket,
+      !cut_beat || (port_open_q && tkeep == '0 && tlast && port_status[StTruncated] && tuser[TagW-1:0] == port_tag_q),
+      clk_i, rst_ni)
+  `FORMAL_ASSERT(TwoBeatsPerRequest, request_pops_q <= 2'd2, clk_i, rst_ni)
+  `FORMAL_ASSERT(AckWithPacketClosed, !flush_ack || !port_open_q, clk_i, rst_ni)
+  `FORMAL_ASSERT(QuietAfterAck, !flush_acked_q || !tvalid, clk_i, rst_ni)
+`endif
+
 `ifdef ORDER
   // Entries written and not yet taken at the port
   // A datapath reset request adds a closing beat of its own, so we stop counting from the request

@@ -130,9 +130,22 @@ module srdc_sequencer_formal
   `FORMAL_ASSUME(EndNeedsContext, !(sec_end_i && u_seq.cur_active_q && u_seq.cur_wait_q), clk_i,
                  rst_ni)
 
-  // The tracking FIFO holds at most 32 sectors in flight. Its own assertion says it never
-  // overflows, which depends on the datapath and is not proved here.
-  `FORMAL_ASSUME(TrackNeverFull, !(u_seq.track_push && u_seq.track_full), clk_i, rst_ni)
+  // Tracking places
+  // Every queued descriptor holds a tracking place and the port is open only while one is left,
+  // so a pair or a retire always finds room in the tracking FIFO.
+  logic [31:0] places_taken;
+
+  assign places_taken = 32'(u_seq.track_count) + 32'(u_seq.queue_count);
+
+`ifndef CONTROL_TRACK
+  `FORMAL_ASSERT(PlacesReserved, places_taken <= TrackDepth, clk_i, rst_ni)
+`else
+  // Control run: the tracking FIFO can fill, so this must fail
+  `FORMAL_ASSERT(PlacesReserved, places_taken < TrackDepth, clk_i, rst_ni)
+`endif
+  `FORMAL_ASSERT(PortOpenWithPlace, !u_seq.ready_q || places_taken < TrackDepth, clk_i, rst_ni)
+  `FORMAL_ASSERT(QueueLevelInRange, 32'(u_seq.queue_count) <= DescQueueDepth, clk_i, rst_ni)
+  `FORMAL_ASSERT(TrackNeverFull, !(u_seq.track_push && u_seq.track_full), clk_i, rst_ni)
 
   // Sectors holding each slot
   logic [NumSlots-1:0][1:0] owners_q;
