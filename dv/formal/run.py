@@ -27,6 +27,7 @@ PROOFS = {
     "srdc_sova.sby": {"proof": "PASS", "control": "FAIL"},
     "srdc_sequencer.sby": {"proof": "PASS", "control": "FAIL", "control_track": "FAIL"},
     "srdc_reassembly.sby": {"proof": "PASS", "order": "PASS", "control": "FAIL", "control_order": "FAIL"},
+    "srdc_detector.sby": {"proof": "PASS", "control": "FAIL"},
 }
 
 # Rows of the mutant table proved equivalent by prove.py. Every waived row must be here.
@@ -41,7 +42,11 @@ WRAPPERS = {
     "srdc_sequencer_formal": ["srdc_pkg.sv", "srdc_regs_pkg.sv", "srdc_fifo.sv", "srdc_ram_1p.sv",
                               "srdc_sector_counters.sv", "srdc_sequencer.sv"],
     "srdc_reassembly_formal": ["srdc_pkg.sv", "srdc_fifo.sv", "srdc_reassembly.sv"],
+    "srdc_detector_formal": ["srdc_pkg.sv", "srdc_fifo.sv", "srdc_detector.sv"],
 }
+
+# Port-only stand-ins that a wrapper reads in place of the units it leaves open
+STUBS = {"srdc_detector_formal": ["srdc_detector_stubs.sv"]}
 
 
 def run(command, cwd, log, timeout):
@@ -88,7 +93,8 @@ def build_wrappers(timeout):
     for top, sources in WRAPPERS.items():
         command = ["verilator", "--lint-only", "-Wall", "--assert", f"-I{ROOT / 'rtl'}", f"-I{HERE}",
                    "-DORDER", "-DFLUSH", str(ROOT / "rtl" / "lint.vlt"), str(HERE / "lint.vlt"), "--top-module", top]
-        command += [str(ROOT / "rtl" / source) for source in sources] + [str(HERE / f"{top}.sv")]
+        command += [str(ROOT / "rtl" / source) for source in sources]
+        command += [str(HERE / stub) for stub in STUBS.get(top, [])] + [str(HERE / f"{top}.sv")]
         code, seconds = run(command, ROOT, WORK / f"{top}_verilator.log", timeout)
         status = {0: "PASS", None: "TIMEOUT"}.get(code, "FAIL")
         results.append((f"{top} Verilator lint", status, "PASS", seconds))

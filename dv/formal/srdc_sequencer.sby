@@ -12,7 +12,9 @@ control_track: mode bmc
 control_track: depth 40
 
 [engines]
-smtbmc bitwuzla
+proof: smtbmc bitwuzla
+control: smtbmc bitwuzla
+control_track: smtbmc yices
 
 [script]
 proof: read_slang -DSYNTHESIS -DFORMAL srdc_pkg.sv srdc_regs_pkg.sv srdc_fifo.sv srdc_ram_1p.sv srdc_sector_counters.sv srdc_sequencer.sv srdc_sequencer_formal.sv --top srdc_sequencer_formal

@@ -140,8 +140,13 @@ module srdc_sequencer_formal
 `ifndef CONTROL_TRACK
   `FORMAL_ASSERT(PlacesReserved, places_taken <= TrackDepth, clk_i, rst_ni)
 `else
-  // Control run: the tracking FIFO can fill, so this must fail
+  // Control run: the tracking FIFO can fill, so this must fail. Filling it takes 33 clocks, so
+  // we hold the inputs that play no part at zero to keep the run short.
   `FORMAL_ASSERT(PlacesReserved, places_taken < TrackDepth, clk_i, rst_ni)
+  `FORMAL_ASSUME(
+      QuietInputs,
+      desc_i == '0 && cfg_fe_i == '0 && cfg_det_i == '0 && !swap_req_i && !dp_reset_i && !flush_ack_i && !sector_done_i && !erase_inc_i && !slip_i && !sync_i && !bin_i,
+      clk_i, rst_ni)
 `endif
   `FORMAL_ASSERT(PortOpenWithPlace, !u_seq.ready_q || places_taken < TrackDepth, clk_i, rst_ni)
   `FORMAL_ASSERT(QueueLevelInRange, 32'(u_seq.queue_count) <= DescQueueDepth, clk_i, rst_ni)
