@@ -1,0 +1,128 @@
+// Sector counter testbench: every count runs into its limit and must hold there
+module srdc_counters_tb;
+  import srdc_pkg::*;
+  import srdc_regs_pkg::*;
+
+  localparam int unsigned CntMax = (1 << SectorCntW) - 1;
+  localparam int unsigned HistMax = (1 << HistW) - 1;
+
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+  always #1 clk_i = ~clk_i;
+
+  logic clear_i = 1'b0;
+  logic [SlotW-1:0] clear_slot_i = '0;
+  logic [NumSlots-1:0] live_i = '1;
+  logic flush_i = 1'b0;
+  logic erase_inc_i = 1'b0;
+  logic [SlotW-1:0] erase_slot_i = '0;
+  logic [EraseColsW-1:0] erase_cols_i = '0;
+  logic slip_i = 1'b0;
+  logic [SlotW-1:0] slip_slot_i = '0;
+  logic sync_i = 1'b0;
+  logic sync_found_i = 1'b0;
+  logic [SlotW-1:0] sync_slot_i = '0;
+  logic bin_i = 1'b0;
+  logic [SlotW-1:0] bin_slot_i = '0;
+  logic [BinW-1:0] bin_value_i = '0;
+  sector_cnt_t [NumSlots-1:0] cnt_o;
+
+  srdc_sector_counters u_dut (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .clear_slot_i(clear_slot_i),
+      .live_i      (live_i),
+      .flush_i     (flush_i),
+      .erase_inc_i (erase_inc_i),
+      .erase_slot_i(erase_slot_i),
+      .erase_cols_i(erase_cols_i),
+      .slip_i      (slip_i),
+      .slip_slot_i (slip_slot_i),
+      .sync_i      (sync_i),
+      .sync_found_i(sync_found_i),
+      .sync_slot_i (sync_slot_i),
+      .bin_i       (bin_i),
+      .bin_slot_i  (bin_slot_i),
+      .bin_value_i (bin_value_i),
+      .cnt_o       (cnt_o)
+  );
+
+  int errors = 0;
+
+  task automatic check(bit ok, string what);
+    if (!ok) begin
+      $display("ERROR %s", what);
+      errors++;
+    end
+  endtask
+
+  // One slot gets every report, and its neighbour must stay clear
+  localparam int unsigned Slot = 5;
+
+  initial begin
+    repeat (4) @(posedge clk_i);
+    rst_ni <= 1'b1;
+    @(posedge clk_i);
+
+    // Erased columns, four a beat, past the limit
+    erase_inc_i  <= 1'b1;
+    erase_slot_i <= SlotW'(Slot);
+    erase_cols_i <= 3'd4;
+    repeat (CntMax / 4 + 10) @(posedge clk_i);
+    erase_cols_i <= 3'd3;
+    repeat (4) @(posedge clk_i);
+    erase_inc_i <= 1'b0;
+    @(posedge clk_i);
+    check(cnt_o[Slot].erase_cols == SectorCntW'(CntMax), $sformatf(
+          "erased columns %0d, want %0d", cnt_o[Slot].erase_cols, CntMax));
+
+    // Slips past the limit
+    slip_i      <= 1'b1;
+    slip_slot_i <= SlotW'(Slot);
+    repeat (CntMax + 10) @(posedge clk_i);
+    slip_i <= 1'b0;
+    @(posedge clk_i);
+    check(cnt_o[Slot].slips == SectorCntW'(CntMax), $sformatf(
+          "slips %0d, want %0d", cnt_o[Slot].slips, CntMax));
+
+    // One histogram bin past its limit, and one bin once
+    bin_i       <= 1'b1;
+    bin_slot_i  <= SlotW'(Slot);
+    bin_value_i <= BinW'(9);
+    repeat (HistMax + 10) @(posedge clk_i);
+    bin_value_i <= BinW'(2);
+    @(posedge clk_i);
+    bin_i <= 1'b0;
+    @(posedge clk_i);
+    check(cnt_o[Slot].hist[9] == HistW'(HistMax), $sformatf(
+          "bin 9 holds %0d, want %0d", cnt_o[Slot].hist[9], HistMax));
+    check(cnt_o[Slot].hist[2] == 1, $sformatf("bin 2 holds %0d, want 1", cnt_o[Slot].hist[2]));
+    check(cnt_o[Slot].bin_valid && cnt_o[Slot].final_bin == BinW'(2), "final bin");
+
+    // Sync result
+    sync_i       <= 1'b1;
+    sync_found_i <= 1'b1;
+    sync_slot_i  <= SlotW'(Slot);
+    @(posedge clk_i);
+    sync_i <= 1'b0;
+    @(posedge clk_i);
+    check(cnt_o[Slot].sync_valid && cnt_o[Slot].sync_found, "sync result");
+    check(cnt_o[Slot+1] == '0, "neighbouring slot counted");
+
+    // A clear wins over a report in the same clock
+    clear_i      <= 1'b1;
+    clear_slot_i <= SlotW'(Slot);
+    slip_i       <= 1'b1;
+    @(posedge clk_i);
+    clear_i <= 1'b0;
+    slip_i  <= 1'b0;
+    @(posedge clk_i);
+    check(cnt_o[Slot] == '0, "clear");
+
+    if (errors == 0) $display("PASS counters");
+    else $display("FAIL counters: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
