@@ -290,6 +290,13 @@ block. Up to sixteen competitor tracers start from the runner-up branches on
 that path and walk back in lockstep, and a column's reliability is the
 smallest metric difference among competitors whose bit differs there.
 
+Each engine's output buffer holds sixteen blocks of 64 columns, written in
+turn and freed when the reassembly has read them. A block that starts while
+all sixteen are unread is not written at all. The unread blocks keep their
+data, and no word is ever read in the clock it is written, which the RAM
+macros leave undefined. The reassembly still gets the block, with stale
+data, and the overrun is counted in ``CNT_OVERRUN``.
+
 The reassembly follows a dispatch-order FIFO, reads each engine's output
 buffer in order and pushes beats into the output FIFO. A full FIFO drops the
 rest of the sector but keeps a reserved entry for its closing beat, so every

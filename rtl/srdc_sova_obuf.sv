@@ -55,6 +55,8 @@ module srdc_sova_obuf
 
   logic [AreaW-1:0] area_q;
   logic wr_en_q;
+  logic drop_q, dropping;
+  logic block_start, overrun_d;
   logic [ObAddrW-1:0] wr_addr_q;
   logic [ObWordW-1:0] wr_data_q;
 
@@ -63,12 +65,17 @@ module srdc_sova_obuf
       word_q  <= '0;
       area_q  <= '0;
       wr_en_q <= 1'b0;
+      drop_q  <= 1'b0;
     end else if (flush_i) begin
       word_q  <= '0;
       area_q  <= '0;
       wr_en_q <= 1'b0;
+      drop_q  <= 1'b0;
     end else begin
-      wr_en_q <= word_done;
+      wr_en_q <= word_done && !dropping;
+      if (block_start) begin
+        drop_q <= overrun_d;
+      end
       if (col_valid_i) begin
         word_q <= word_done ? '0 : word_asm;
       end
@@ -139,13 +146,16 @@ module srdc_sova_obuf
   logic [CountW-1:0] filled_q;
   logic [CountW-1:0] ready_q;
   logic [CountW-1:0] filled_after_read;
-  logic block_start;
-  logic overrun_d;
   logic overrun_q;
 
   assign block_start = col_valid_i && col_first_i;
   assign filled_after_read = filled_q - CountW'(ob_blk_read_i);
   assign overrun_d = block_start && (filled_after_read >= CountW'(Areas));
+
+  // A block that starts with every area unread is not written. The unread areas keep their data
+  // and no word is read in the clock it is written, which the RAM macros leave undefined. The
+  // reader still gets the block, with stale data, and overrun_o reports it.
+  assign dropping = block_start ? overrun_d : drop_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -184,8 +194,10 @@ module srdc_sova_obuf
                rst_ni)
   `SRDC_ASSERT(WordClearAtBlockStart, block_start |-> word_q == '0, clk_i, rst_ni)
   `SRDC_ASSERT(ReadOnlyDoneBlocks, ob_blk_read_i |-> ready_q != '0, clk_i, rst_ni)
-  `SRDC_ASSERT(AreaFreeOnWrite, !overrun_d, clk_i, rst_ni)
-  `SRDC_ASSERT(FilledBound, filled_q <= CountW'(Areas), clk_i, rst_ni)
+  `SRDC_ASSERT(AreaFreeOnWrite, wr_en_q |-> !drop_q, clk_i, rst_ni)
+  `SRDC_ASSERT(NoReadOfWrittenWord, wr_en_q && ob_re_i |-> ob_raddr_i != wr_addr_q, clk_i, rst_ni)
+  `SRDC_ASSERT(FilledBound, filled_q > CountW'(Areas) |-> drop_q, clk_i, rst_ni)
+  `SRDC_ASSERT(FilledNoWrap, block_start |-> filled_after_read != '1, clk_i, rst_ni)
   `SRDC_ASSERT_KNOWN(ReadEnableKnown, ob_re_i, clk_i, rst_ni)
   `SRDC_ASSERT_KNOWN(BlockReadKnown, ob_blk_read_i, clk_i, rst_ni)
 

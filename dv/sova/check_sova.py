@@ -78,12 +78,19 @@ def main():
         return 1
     want = expected_chunks(expected)
 
-    # With the reader held, every block past the sixteenth lands on an unread area
+    # With the reader held, every block past the sixteenth finds no free area and is not written.
+    # The first sixteen must read back intact once the reader runs.
     if case.get("hold_reader"):
         blocks = sum(len(part) for part in want)
-        ok = errors == 0 and overruns == (max(0, blocks - 16), blocks)
+        kept = min(blocks, 16)
+        failures = errors + compare("kept blocks", got[0][:kept], want[0][:kept], exact=True)
+        if sum(len(part) for part in got) != blocks:
+            print(f"{sum(len(part) for part in got)} blocks read, {blocks} expected")
+            failures += 1
+        ok = failures == 0 and overruns == (max(0, blocks - 16), blocks)
         print(f"{sys.argv[2]}: {overruns[0]} overruns in {overruns[1]} blocks, "
-              f"{max(0, blocks - 16)} in {blocks} expected, {'PASS' if ok else 'FAIL'}")
+              f"{max(0, blocks - 16)} in {blocks} expected, first {kept} intact, "
+              f"{'PASS' if ok else 'FAIL'}")
         return 0 if ok else 1
 
     if len(got) != len(want):

@@ -58,6 +58,7 @@ module tb_srdc_sova;
   int errors = 0;
   int max_stall = 0;
   bit hold_reader = 1'b0;
+  bit reader_held = 1'b0;
   int overruns = 0;
   int blocks_done = 0;
   int unsigned seed = 1;
@@ -137,7 +138,7 @@ module tb_srdc_sova;
               stall = ($urandom % 8 == 0) ? 1 : 0;
             end
           end
-        end else if (done_queue.size() > 0 && !hold_reader) begin
+        end else if (done_queue.size() > 0 && !reader_held) begin
           current = done_queue.pop_front();
           reading = 1'b1;
           word = 0;
@@ -185,11 +186,10 @@ module tb_srdc_sova;
     end
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("max_stall=%d", max_stall));
-    // A reader that never reads must make the output buffer overrun, which its
-    // own assertions would otherwise stop
+    // A reader held until the stream ends makes the output buffer overrun
     if ($test$plusargs("hold_reader")) begin
       hold_reader = 1'b1;
-      $assertoff(0, tb_srdc_sova.u_dut.u_obuf);
+      reader_held = 1'b1;
     end
     void'($urandom(seed));
     steps_fd = $fopen(steps_path, "r");
@@ -268,12 +268,13 @@ module tb_srdc_sova;
     end
     @(negedge clk);
     idle_inputs();
-    for (int i = 0; i < ReaderTimeout && !hold_reader; i++) begin
+    reader_held = 1'b0;
+    for (int i = 0; i < ReaderTimeout; i++) begin
       if (!reading && !capture && done_queue.size() == 0) break;
       @(negedge clk);
     end
     repeat (20) @(negedge clk);
-    if (!hold_reader && (reading || done_queue.size() != 0)) begin
+    if (reading || done_queue.size() != 0) begin
       $display("ERROR: blocks still waiting to be read");
       errors++;
     end
