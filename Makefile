@@ -4,13 +4,15 @@ SHELL := /bin/bash
 export TMPDIR ?= /tmp
 
 PYTHON ?= python3
+# Parallel top-level tests; CI raises it to the machine's core count
+TOP_JOBS ?= 2
 # Each shipped file list with the top it is linted for
 LINT_BUILDS := rtl/srdc.f:srdc_top rtl/srdc_engine.f:srdc_engine rtl/srdc_sova.f:srdc_sova \
 	rtl/srdc_eq2d.f:srdc_eq2d rtl/srdc_detector.f:srdc_detector rtl/srdc_frontend.f:srdc_frontend \
 	rtl/srdc_seqregs.f:srdc_sequencer rtl/srdc_seqregs.f:srdc_regs
 
 .PHONY: all lint test elab mutants formal coverage fxloss offset-study lms-study slip-study synth \
-	test-model test-engine test-sova test-eq test-detector test-seqregs test-timing test-top test-long clean
+	test-model test-engine test-sova test-eq test-detector test-seqregs test-timing test-ingress test-counters test-top test-long clean
 
 all: lint test elab
 
@@ -23,31 +25,39 @@ lint:
 	  slang -q -Werror -Irtl -f $$list --top $$top; \
 	done
 
-test: test-model test-engine test-sova test-eq test-detector test-seqregs test-timing test-top
+# Every testbench is built with coverage, so the runs that pass or fail the tests also leave the
+# coverage data under build/coverage for `make coverage`
+test: test-model test-engine test-sova test-eq test-detector test-seqregs test-timing test-ingress test-counters test-top
 
 test-model:
 	$(PYTHON) -m pytest -q dv/model
 
 test-engine:
-	$(PYTHON) dv/engine/run_engine.py
+	$(PYTHON) dv/engine/run_engine.py --coverage
 
 test-sova:
-	$(PYTHON) dv/sova/run_sova.py
+	$(PYTHON) dv/sova/run_sova.py --coverage
 
 test-eq:
-	sh dv/eq/run.sh
+	COVERAGE=1 sh dv/eq/run.sh
 
 test-detector:
-	$(PYTHON) dv/detector/run.py
+	$(PYTHON) dv/detector/run.py --coverage
 
 test-seqregs:
-	sh dv/seqregs/run.sh
+	COVERAGE=1 sh dv/seqregs/run.sh
 
 test-timing:
-	$(PYTHON) dv/timing/run_timing.py
+	$(PYTHON) dv/timing/run_timing.py --coverage
+
+test-ingress:
+	$(PYTHON) dv/ingress/run_ingress.py --coverage
+
+test-counters:
+	$(PYTHON) dv/counters/run_counters.py --coverage
 
 test-top:
-	$(PYTHON) dv/run_tests.py -j 2
+	$(PYTHON) dv/run_tests.py --coverage -j $(TOP_JOBS)
 
 test-long:
 	$(PYTHON) dv/run_tests.py --long -j 2
@@ -62,9 +72,9 @@ mutants:
 formal:
 	$(PYTHON) dv/formal/run.py
 
-# Line, branch and cover-point coverage of the RTL over every testbench
+# Line, branch and cover-point coverage of the RTL from the data that `make test` left
 coverage:
-	$(PYTHON) dv/coverage.py
+	$(PYTHON) dv/coverage.py --report-only
 
 # Synthesis and pre-placement timing on ASAP7, outside CI
 SYNTH_FLOW = TERM=xterm $(MAKE) -C build/synth -f $(FLOW_HOME)/Makefile \

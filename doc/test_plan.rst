@@ -31,7 +31,10 @@ Unit testbenches
      - ``make test-sova``
      - First and warm-up segments of every length class around block and
        segment edges, all LLR shifts, conventional mode, erasures, pad slots,
-       mid-segment waits, flush and reset, output-buffer overrun.
+       mid-segment waits, flush and reset, and an output-buffer overrun
+       (``overrun``, assertions on), where the reader is held until the
+       stream ends. The five blocks that find no free area must not be
+       written, and the first sixteen must read back intact.
    * - Equalizer
      - ``make test-eq``
      - 16 back-to-back 4 KiB sectors at 3.34 columns per clock in all modes
@@ -75,11 +78,24 @@ Unit testbenches
        phase by 0.55 of a column in the data of the second of two sectors,
        which takes the integrator over, and expects at least one counted
        slip there and none in the first.
+   * - Ingress
+     - ``make test-ingress``
+     - Constant input with fast loops: the baseline driven past either rail
+       (``base_high``, ``base_low``), the gain climbing to its top on silence
+       (``gain_high``) and stepping below zero on a large input
+       (``gain_low``), and both loops held by ``freeze``. Clipped input must
+       be erased and unclipped input must not.
+   * - Sector counters
+     - ``make test-counters``
+     - Erased columns, slips and one head-offset histogram bin driven past
+       their limits on one slot, which must hold there while the
+       neighbouring slot stays clear, and a clear in the clock of a report.
 
 Top-level tests
 ---------------
 
-``make test-top`` runs the default list of ``dv/tests/cases/tests.txt`` and
+``make test-top`` runs the default list of ``dv/tests/cases/tests.txt``,
+``TOP_JOBS`` at a time (2 unless set, and every core in ``.ci/run``), and
 ``make test-long`` adds the long seeds. Each test compares every output beat
 with the model and also checks, without the model, one packet per sector in
 order, column counts, the bit error rate against the written bits, the
@@ -411,9 +427,33 @@ failed, undecided, missing or timed-out proof and on a control that passes.
      - smtbmc yices
      - unbounded (3-induction)
      - proved
+   * - Under a datapath reset request, every beat but the one presented
+       when the request came is the TKEEP-zero TLAST of the open packet
+       with ``TRUNCATED``, at most two beats leave, the acknowledge comes
+       with no packet open and nothing leaves after it
+     - ``srdc_out_fifo``, data area 4, reserve 2
+     - abc pdr
+     - unbounded
+     - proved
    * - A TLAST is pushed only the clock after ``close_ready_i`` was high,
        and a TKEEP-zero beat is always a TLAST outside a packet
      - ``srdc_reassembly``, block FIFO depth 2
+     - smtbmc yices
+     - unbounded (2-induction)
+     - proved
+   * - Every read takes the next word of the head record's engine, each
+       block is released after its last word, the record is popped with its
+       last word, and each beat carries the columns, data, tag and slot of
+       the word read the clock before
+     - ``srdc_reassembly``, block FIFO depth 2
+     - smtbmc yices
+     - unbounded (2-induction)
+     - proved
+   * - Every pushed segment record has a body, no empty-sector record is
+       pushed between the segments of a sector, and the head of the record
+       FIFO holds until it is popped
+     - ``srdc_detector`` dispatch and record FIFO (48 entries), the other
+       units left open
      - smtbmc yices
      - unbounded (2-induction)
      - proved
@@ -421,6 +461,13 @@ failed, undecided, missing or timed-out proof and on a control that passes.
        slot is freed exactly once, by its sector's ``sector_done_i`` or by
        the end of its wait for a descriptor. ``live_q`` matches the held
        slots.
+     - ``srdc_sequencer``, full size
+     - smtbmc bitwuzla
+     - unbounded (1-induction)
+     - proved
+   * - The tracking FIFO never overflows. The queue and the tracked sectors
+       never take more than its 32 places, and the descriptor port is open
+       only while one is left.
      - ``srdc_sequencer``, full size
      - smtbmc bitwuzla
      - unbounded (1-induction)
@@ -442,14 +489,39 @@ of one sector. Without the first output FIFO assumption the control run
 loses a TLAST within 7 clocks, and without the last dispatch assumption the
 reassembly control pushes an empty beat inside a packet at step 4.
 
+The detector proof shows the dispatcher's side of those three. It reads
+``srdc_detector`` with port-only stand-ins for the input buffers, engines,
+soft-output units, reassembly and output FIFO
+(``dv/formal/srdc_detector_stubs.sv``), whose outputs the solver drives
+freely. It assumes the stream rules that the detector asserts on its input,
+that the equalizer sends the segments of a sector back to back with no
+empty sector between them, and that the record FIFO never overflows, whose
+depth still rests on the latency limit (see Sectors in flight in
+``doc/interface.rst``). The head property follows from the record FIFO's pointers,
+which the proof also states. Its control drops the back-to-back rule and
+pushes an empty record inside a sector at step 3.
+
+The reassembly order proof counts the columns read for the head record and,
+per engine, the finished blocks and the words read in the open block, and
+checks every read address, block release, record pop and pushed beat
+against them. Records leave only from the head, so the words of the records
+leave in dispatch order, each once. Its control expects a record to end one
+word later than it does and fails at step 2.
+
 The output FIFO order proof tracks one RAM entry the way the FIFO proof
 tracks a word, through the RAM, its read register and the two prefetch
 flops. abc pdr did not finish it within minutes, so we give k-induction
 the location of the tracked entry, the level as the RAM count plus the
 prefetched entries, and the write pointer as the read pointer plus the
 count. Together with the closing-beat proof, this gives one TLAST per
-sector at the port for every run without a datapath reset request. The
-closing beat that such a request adds is not proved.
+sector at the port for every run without a datapath reset request.
+
+The flush proof follows the packet open at the port through a reset
+request. The beat presented when the request comes may still leave, and
+any other beat under the request must be the closing beat of the open
+packet. With the order proof this gives one TLAST per sector at the port
+with a request as well. Its control takes the presented beat for a closing
+beat and fails at step 4.
 
 The sequencer proof counts the sectors that hold each slot, from the slot
 grants and frees, and follows one slot that the solver picks and keeps.
@@ -458,10 +530,15 @@ entry of the tracking FIFO younger than the last datapath reset, or with
 the current sector while it waits for its descriptor. It assumes what the
 sequencer's own input assertions say about the datapath. A sector is done
 in pairing order, and never in the flush pulse, the drain or the clock of
-the flush acknowledge. The acknowledge comes only on request, a sector
-ends only once its context arrived, and the tracking FIFO never
-overflows. The control run drops the pairing order and frees a slot that
-nobody holds at step 1.
+the flush acknowledge. The acknowledge comes only on request, and a sector
+ends only once its context arrived. The control run drops the pairing order
+and frees a slot that nobody holds at step 1.
+
+The same proof shows that the tracking FIFO never overflows, from the
+places the descriptor port reserves. Its control claims that the places
+never fill. Filling them takes 34 clocks, so the control holds the inputs
+that play no part at zero and runs on yices, which took about 3 minutes on
+a shared machine.
 
 The survivor bank proof is inductive in one step because the write, seek
 and decode banks are ``slot_q``, ``slot_q - 1`` and ``slot_q - 3``. Its
@@ -565,17 +642,28 @@ These cases wait for parts that are not built yet.
 Coverage
 --------
 
-``make coverage`` runs ``dv/coverage.py``. It builds every unit testbench
-and the top-level testbench a second time with Verilator's
-``--coverage-line --coverage-user`` in ``build/coverage``, runs their tests,
-merges the data files with ``verilator_coverage`` and checks the figures.
-Every runner has a coverage switch for this (``--coverage``, or
-``COVERAGE=1`` for ``dv/eq/run.sh`` and ``dv/seqregs/run.sh``), so the
-coverage run uses the same tests, and a test or RTL file added later is
-picked up without edits. The top-level part runs the default list of
-``tests.txt`` less its known issues, because a failing test stops its
-simulation before Verilator writes the data. Coverage builds compile their
-C++ at ``-O0``, since here the builds take longer than the simulations.
+``make test`` builds every unit testbench and the top-level testbench with
+Verilator's ``--coverage-line --coverage-user`` in ``build/coverage`` and
+leaves one data file per run there. ``make coverage`` then runs
+``dv/coverage.py --report-only``, which merges the data files with
+``verilator_coverage`` and checks the figures. The runs that pass or fail
+the tests are therefore the runs that are measured, and the top-level suite
+runs once. Every runner has a coverage switch (``--coverage``, or
+``COVERAGE=1`` for ``dv/eq/run.sh`` and ``dv/seqregs/run.sh``), which the
+make targets set, so a test or RTL file added later is picked up without
+edits. ``dv/coverage.py`` without ``--report-only`` still runs every bench
+itself.
+
+A top-level test that fails its own checks ends with ``$finish`` after the
+failure line, because Verilator writes no data after ``$fatal``, and the
+runner passes a test only on its pass line. So the known issues add their
+data like every other test. The report fails when a test of the default
+list has no data file or a data file is older than an RTL source, and it
+names a known issue that left none (after a time-out, for example).
+
+Coverage builds compile their C++ at ``-O0``. The top-level testbench then
+builds in about 2 minutes against more than 15 at the default ``-Os``, and
+its simulations are hardly slower (see `Results`_).
 
 Only ``rtl/*.sv`` is measured, and the figures count Verilator's points, not
 source lines:
@@ -697,10 +785,11 @@ Cover points
 ~~~~~~~~~~~~
 
 The test-plan cover points are in ``dv/tb/srdc_tb_cover.sv``, which is bound
-into ``srdc_top`` and built only for coverage, because it reaches into the
-design by hierarchical names. A renamed signal therefore stops
-``make coverage`` and not ``make test``. The design's own cover points in the
-RTL are listed by the script but not required.
+into ``srdc_top`` in the coverage build only, because it reaches into the
+design by hierarchical names. Since ``make test`` builds with coverage, a
+renamed signal stops ``make test``, while ``make test-long`` and the mutant
+runs build without the file. The design's own cover points in the RTL are
+listed by the script but not required.
 
 .. list-table::
    :header-rows: 1

@@ -25,6 +25,8 @@ BENCHES = {
     "detector": ([PY, "dv/detector/run.py", "--coverage"], {}, "*/*/sim.log", "coverage.dat"),
     "seqregs": (["sh", "dv/seqregs/run.sh"], {"COVERAGE": "1"}, "build.log", "coverage.dat"),
     "timing": ([PY, "dv/timing/run_timing.py", "--coverage"], {}, "run/*/sim.log", "coverage.dat"),
+    "ingress": ([PY, "dv/ingress/run_ingress.py", "--coverage"], {}, "run/*/sim.log", "coverage.dat"),
+    "counters": ([PY, "dv/counters/run_counters.py", "--coverage"], {}, "run/*/sim.log", "coverage.dat"),
     "top": ([PY, "dv/run_tests.py", "--coverage"], {}, "tests/*/sim.log", "coverage.dat"),
 }
 NOT_RUNS = {"build.log"}
@@ -42,15 +44,14 @@ def known_issue(runner, name, seed):
 
 
 def top_tests(requested):
-    """Top-level tests of the default list less the known issues. A known issue stops its
-    simulation on a failed check, and Verilator writes no coverage data then."""
+    """Names of the top-level tests of the default list, known issues included."""
     runner = top_level_runner()
     tests = runner.read_test_list(runner.CASES / "tests.txt", False)
     names = []
     for test in tests:
         if requested and test["name"] not in requested:
             continue
-        if not known_issue(runner, test["name"], test["seed"]) and test["name"] not in names:
+        if test["name"] not in names:
             names.append(test["name"])
     return names
 
@@ -81,19 +82,35 @@ def run_bench(name, jobs, requested):
 
 
 def data_files(name):
-    """Data files of one bench, and the runs that left none."""
+    """Data files of one bench, the runs that left none, and the known issues among those."""
     _, _, pattern, data = BENCHES[name]
     folder = BUILD / name
-    found, missing = [], []
+    found, missing, excused = [], [], []
     runner = top_level_runner()
     for marker in sorted(folder.glob(pattern)):
         if pattern != "build.log" and marker.name in NOT_RUNS:
             continue
-        if name == "top" and known_issue(runner, *marker.parent.name.rsplit("_", 1)):
-            continue
         path = marker.parent / data.format(stem=marker.stem)
-        (found if path.exists() else missing).append(path)
-    return found, missing
+        if path.exists():
+            found.append(path)
+        elif name == "top" and known_issue(runner, *marker.parent.name.rsplit("_", 1)):
+            excused.append(path)
+        else:
+            missing.append(path)
+
+    # Every test of the default top-level list must have run with coverage
+    if name == "top":
+        for test in runner.read_test_list(runner.CASES / "tests.txt", False):
+            path = folder / "tests" / f"{test['name']}_{test['seed']}" / data
+            if path not in found + missing + excused:
+                missing.append(path)
+    return found, missing, excused
+
+
+def stale_files(files):
+    """Data files older than an RTL source, which the last runs did not cover."""
+    newest = max(path.stat().st_mtime for path in (ROOT / "rtl").iterdir() if path.is_file())
+    return [path for path in files if path.stat().st_mtime < newest]
 
 
 # Coverage data
@@ -261,12 +278,16 @@ def main():
     # Data files
     files = []
     for name in BENCHES:
-        found, missing = data_files(name)
+        found, missing, excused = data_files(name)
         files += found
         if not found:
             failures.append(f"{name}: no coverage data")
         for path in missing:
             failures.append(f"{name}: missing {relative(path)}")
+        for path in excused:
+            print(f"{name}: no data from the known issue {path.parent.name}")
+    for path in stale_files(files):
+        failures.append(f"older than the RTL: {relative(path)}")
     if not files:
         print("no coverage data")
         print("0 passed, 1 failed")

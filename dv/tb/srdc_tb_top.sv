@@ -313,7 +313,12 @@ module srdc_tb_top;
     close_dumps();
     total = errors + packet_check.errors + sink.errors + apb.errors;
     $display("%0d beats, %0d errors", sink.beats, total);
-    if (total != 0) $fatal(1, "TEST FAILED: %s", test_name);
+    // A failed test ends with $finish too, because Verilator writes no coverage data after
+    // $fatal. The runner passes a test only on the pass line.
+    if (total != 0) begin
+      $display("TEST FAILED: %s", test_name);
+      $finish;
+    end
     $display("TEST PASSED: %s", test_name);
     $finish;
   endtask
