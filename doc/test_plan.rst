@@ -85,11 +85,12 @@ Unit testbenches
        (``gain_high``) and stepping below zero on a large input
        (``gain_low``), and both loops held by ``freeze``. Clipped input must
        be erased and unclipped input must not.
-   * - Sector counters
+   * - Counters
      - ``make test-counters``
      - Erased columns, slips and one head-offset histogram bin driven past
        their limits on one slot, which must hold there while the
-       neighbouring slot stays clear, and a clear in the clock of a report.
+       neighbouring slot stays clear, a clear in the clock of a report, and
+       the NCO's sector clock count held at its top after 2^20 clocks.
 
 Top-level tests
 ---------------

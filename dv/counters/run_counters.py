@@ -1,12 +1,13 @@
 #!/usr/bin/env python3
-"""Build and run the sector counter testbench."""
+"""Build and run the counter testbench."""
 import argparse
 import subprocess
 import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
-FILES = ["rtl/srdc_pkg.sv", "rtl/srdc_regs_pkg.sv", "rtl/srdc_sector_counters.sv", "dv/counters/srdc_counters_tb.sv"]
+FILES = ["rtl/srdc_pkg.sv", "rtl/srdc_regs_pkg.sv", "rtl/srdc_fe_pkg.sv", "rtl/srdc_sector_counters.sv",
+         "rtl/srdc_nco.sv", "dv/counters/srdc_counters_tb.sv"]
 TESTS = ["counters"]
 
 

@@ -1,7 +1,8 @@
-// Sector counter testbench: every count runs into its limit and must hold there
+// Counter testbench: the sector counters and the NCO's sector clock count run into their limits
 module srdc_counters_tb;
   import srdc_pkg::*;
   import srdc_regs_pkg::*;
+  import srdc_fe_pkg::*;
 
   localparam int unsigned CntMax = (1 << SectorCntW) - 1;
   localparam int unsigned HistMax = (1 << HistW) - 1;
@@ -46,6 +47,39 @@ module srdc_counters_tb;
       .bin_slot_i  (bin_slot_i),
       .bin_value_i (bin_value_i),
       .cnt_o       (cnt_o)
+  );
+
+  // NCO idle between sectors, so only its sector clock count moves
+  logic [SamplesPerClk-1:0] nco_valid;
+  logic [SamplesPerClk-1:0][1:0] nco_pos0;
+  logic [SamplesPerClk-1:0][MuW-1:0] nco_mu0;
+  logic [SamplesPerClk-1:0][2:0] nco_pos1;
+  logic [SamplesPerClk-1:0][MuW-1:0] nco_mu1;
+  logic [SmpIdxW-1:0] nco_kbase;
+  logic [SecClkW-1:0] sec_clk;
+  mark_t nco_mark;
+  logic nco_nom_end;
+
+  srdc_nco u_nco (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(flush_i),
+      .mark_i('0),
+      .step_nom_i({PosW'(3) << PhaseFrac, PosW'(2) << PhaseFrac, PosW'(1) << PhaseFrac}),
+      .step_loop_i({
+        PosW'(4) << PhaseFrac, PosW'(3) << PhaseFrac, PosW'(2) << PhaseFrac, PosW'(1) << PhaseFrac
+      }),
+      .r1_phase_i('0),
+      .end_clk_i('1),
+      .valid_o(nco_valid),
+      .pos0_o(nco_pos0),
+      .mu0_o(nco_mu0),
+      .pos1_o(nco_pos1),
+      .mu1_o(nco_mu1),
+      .kbase_o(nco_kbase),
+      .sec_clk_o(sec_clk),
+      .mark_o(nco_mark),
+      .nom_end_o(nco_nom_end)
   );
 
   int errors = 0;
@@ -119,6 +153,11 @@ module srdc_counters_tb;
     slip_i  <= 1'b0;
     @(posedge clk_i);
     check(cnt_o[Slot] == '0, "clear");
+
+    // The sector clock count has run since reset and must hold at its top
+    wait (sec_clk == '1);
+    repeat (10) @(posedge clk_i);
+    check(sec_clk == '1, $sformatf("sector clock count %0d after its top", sec_clk));
 
     if (errors == 0) $display("PASS counters");
     else $display("FAIL counters: %0d errors", errors);
