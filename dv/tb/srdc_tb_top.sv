@@ -315,11 +315,8 @@ module srdc_tb_top;
     $display("%0d beats, %0d errors", sink.beats, total);
     // A failed test ends with $finish too, because Verilator writes no coverage data after
     // $fatal. The runner passes a test only on the pass line.
-    if (total != 0) begin
-      $display("TEST FAILED: %s", test_name);
-      $finish;
-    end
-    $display("TEST PASSED: %s", test_name);
+    if (total != 0) $display("TEST FAILED: %s", test_name);
+    else $display("TEST PASSED: %s", test_name);
     $finish;
   endtask
 
