@@ -424,7 +424,8 @@ def run_checks(test, binary, banks_info, args):
         return False, f"simulation timed out after {SIM_TIMEOUT} s"
     text = log.read_text()
     summary = next((line for line in text.splitlines() if line.startswith("checker:")), "")
-    if result.returncode != 0 or "TEST PASSED" not in text or "TEST FAILED" in text:
+    # An RTL assertion reports with %Error and lets the simulation go on, so it fails the test here
+    if result.returncode != 0 or "TEST PASSED" not in text or "TEST FAILED" in text or "%Error" in text:
         errors = [line for line in text.splitlines() if "%Error" in line or "FAILED" in line]
         problems.append("testbench: " + (errors[0] if errors else f"exit {result.returncode}"))
     missing = [f for f in ("afe.bin", "desc.txt", "apb.txt", "out.txt") if not (folder / f).exists()]
