@@ -617,12 +617,13 @@ shared machine. Both rows stay enabled and survive in ``make mutants``,
 because the mutant table may hold at most two waived rows and M13 and M28
 already take them.
 
-A whole ``make formal`` took 4 minutes 44 seconds on two cores in the last
-run, most of it in the M33 and M13 proofs. In that run the sequencer proof
-and the Verilator lint of the sequencer and output FIFO wrappers failed,
-because the wrappers do not connect ports that the RTL has gained since. Not yet proved: that the reassembly
-pushes the words of the records in dispatch order, and the dispatcher's
-side of the assumptions above.
+In the last whole ``make formal`` run, on two cores of a machine loaded
+about twice over, 29 of the 30 runs ended as expected in 20 minutes 30
+seconds. The M33 equivalence proof hit the 600-second limit, against 228
+seconds on a quiet machine, and the tracking-place control took 410 seconds
+of the rest. Still not proved: that the record FIFO of the detector never
+overflows. Its 16 places for segment records rest on the latency limit, and
+the detector proof assumes it.
 
 Planned cases
 -------------
@@ -662,9 +663,14 @@ data like every other test. The report fails when a test of the default
 list has no data file or a data file is older than an RTL source, and it
 names a known issue that left none (after a time-out, for example).
 
-Coverage builds compile their C++ at ``-O0``. The top-level testbench then
-builds in about 2 minutes against more than 15 at the default ``-Os``, and
-its simulations are hardly slower (see `Results`_).
+The unit testbenches compile their C++ at ``-O0``, where the build takes
+longer than the simulations. The top-level testbench compiles its
+evaluation code at ``-O1``, because at ``-O0`` its simulations ran about 12
+times slower (``throughput`` 190 s of CPU against 15.6 s, and 14.7 s for
+the default ``-Os`` build without coverage) and each test, model included,
+about 3.2 times slower. The ``-O1`` build takes longer, mostly in one 8 MB
+source file of the design's evaluation: 14 minutes against 4 at ``-O0``
+with four jobs on a loaded machine, and more than 15 at ``-Os``.
 
 Only ``rtl/*.sv`` is measured, and the figures count Verilator's points, not
 source lines:

@@ -57,9 +57,11 @@ CUT_STATUS = ST_TRUNCATED | ST_OVERFLOW | ST_FLUSHED | (1 << 6) | (1 << 7)
 REG_CTRL = 0x0008
 
 SIM_TIMEOUT = 600
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0"]
+# The evaluation code is built at -O1: at -O0 the simulations run about twelve times slower, and
+# -Os takes longer still to build
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0"]
 # The test-plan cover points reach into the design by hierarchical names, so they are built only
-# for coverage, where a renamed signal stops the coverage run and not the tests
+# for coverage, which make test-top uses
 COVERAGE_FILES = ["dv/tb/srdc_tb_cover.sv"]
 
 # Tests whose sectors run in more than one mode, so the bank holds one entry per mode
