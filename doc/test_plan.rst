@@ -697,9 +697,11 @@ lcov), the per-file table (``summary.txt``), every point not hit
 Results
 ~~~~~~~
 
-The ``make coverage`` run of ``.ci/run`` on a clean clone gave the figures
-below. It took about 21 minutes with two jobs, of which the unit testbenches
-took 10 and the top-level tests 12.
+The figures below come from the data that ``make test`` left, read by
+``make coverage`` (4 seconds). With four jobs on a machine loaded about
+twice over, ``make test-top`` took 21 minutes: 14 to build the testbench
+and 7 for the 67 tests, whose job times add up to 26 minutes, mostly in the
+model (the simulations took 111 seconds of CPU in all).
 
 .. list-table::
    :header-rows: 1
@@ -710,16 +712,15 @@ took 10 and the top-level tests 12.
      - Measured
    * - Line points
      - 90%
-     - 814 of 820 (99.3%)
+     - 818 of 820 (99.8%)
    * - Branch points
      - 90%
-     - 826 of 838 (98.6%)
+     - 833 of 842 (98.9%)
    * - Test-plan cover points
      - all
      - 39 of 39, one more excluded
 
-Every file not listed below has all its points hit. The points not hit are
-mostly saturation limits that no test drives into.
+Every file not listed below has all its points hit.
 
 .. list-table::
    :header-rows: 1
@@ -728,24 +729,14 @@ mostly saturation limits that no test drives into.
    * - File
      - Lines, branches
      - Points not hit
-   * - ``srdc_ingress.sv``
-     - 92.3%, 100%
-     - Saturation of the baseline and gain loops.
    * - ``srdc_timing_loop.sv``
      - 95.5%, 97.5%
-     - Saturation of the loop integrator, and the run clock count held at
-       its maximum.
-   * - ``srdc_nco.sv``
-     - 100%, 95.5%
-     - The sector clock count held at its maximum.
+     - Saturation of the loop integrator, the run clock count held at its
+       maximum, and a slip length above 15.
    * - ``srdc_regs.sv``
      - 100%, 95.0%
      - A global counter at its maximum, and a ``STATUS`` write with
        ``STAT_LOST`` clear.
-   * - ``srdc_sector_counters.sv``
-     - 100%, 87.5%
-     - The erased-column count at its maximum, and a head-offset histogram
-       bin at its maximum.
    * - ``srdc_elastic_buf.sv``
      - 100%, 95.0%
      - A sector closed with no data beat after its history beats, where the end
