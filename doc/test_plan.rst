@@ -31,7 +31,10 @@ Unit testbenches
      - ``make test-sova``
      - First and warm-up segments of every length class around block and
        segment edges, all LLR shifts, conventional mode, erasures, pad slots,
-       mid-segment waits, flush and reset, output-buffer overrun.
+       mid-segment waits, flush and reset, and an output-buffer overrun
+       (``overrun``, assertions on), where the reader is held until the
+       stream ends. The five blocks that find no free area must not be
+       written, and the first sixteen must read back intact.
    * - Equalizer
      - ``make test-eq``
      - 16 back-to-back 4 KiB sectors at 3.34 columns per clock in all modes
@@ -87,11 +90,25 @@ Unit testbenches
        slip there and none in the first. ``gate_rise`` starts the second of
        two sectors at a gate rise after a normal end, and its lanes must
        match the model run from a zero integrator.
+   * - Ingress
+     - ``make test-ingress``
+     - Constant input with fast loops: the baseline driven past either rail
+       (``base_high``, ``base_low``), the gain climbing to its top on silence
+       (``gain_high``) and stepping below zero on a large input
+       (``gain_low``), and both loops held by ``freeze``. Clipped input must
+       be erased and unclipped input must not.
+   * - Counters
+     - ``make test-counters``
+     - Erased columns, slips and one head-offset histogram bin driven past
+       their limits on one slot, which must hold there while the
+       neighbouring slot stays clear, a clear in the clock of a report, and
+       the NCO's sector clock count held at its top after 2^20 clocks.
 
 Top-level tests
 ---------------
 
-``make test-top`` runs the default list of ``dv/tests/cases/tests.txt`` and
+``make test-top`` runs the default list of ``dv/tests/cases/tests.txt``,
+``TOP_JOBS`` at a time (2 unless set, and every core in ``.ci/run``), and
 ``make test-long`` adds the long seeds. Each test compares every output beat
 with the model and also checks, without the model, one packet per sector in
 order, column counts, the bit error rate against the written bits, the
@@ -447,9 +464,33 @@ failed, undecided, missing or timed-out proof and on a control that passes.
      - smtbmc yices
      - unbounded (3-induction)
      - proved
+   * - Under a datapath reset request, every beat but the one presented
+       when the request came is the TKEEP-zero TLAST of the open packet
+       with ``TRUNCATED``, at most two beats leave, the acknowledge comes
+       with no packet open and nothing leaves after it
+     - ``srdc_out_fifo``, data area 4, reserve 2
+     - abc pdr
+     - unbounded
+     - proved
    * - A TLAST is pushed only the clock after ``close_ready_i`` was high,
        and a TKEEP-zero beat is always a TLAST outside a packet
      - ``srdc_reassembly``, block FIFO depth 2
+     - smtbmc yices
+     - unbounded (2-induction)
+     - proved
+   * - Every read takes the next word of the head record's engine, each
+       block is released after its last word, the record is popped with its
+       last word, and each beat carries the columns, data, tag and slot of
+       the word read the clock before
+     - ``srdc_reassembly``, block FIFO depth 2
+     - smtbmc yices
+     - unbounded (2-induction)
+     - proved
+   * - Every pushed segment record has a body, no empty-sector record is
+       pushed between the segments of a sector, and the head of the record
+       FIFO holds until it is popped
+     - ``srdc_detector`` dispatch and record FIFO (48 entries), the other
+       units left open
      - smtbmc yices
      - unbounded (2-induction)
      - proved
@@ -457,6 +498,13 @@ failed, undecided, missing or timed-out proof and on a control that passes.
        slot is freed exactly once, by its sector's ``sector_done_i`` or by
        the end of its wait for a descriptor. ``live_q`` matches the held
        slots.
+     - ``srdc_sequencer``, full size
+     - smtbmc bitwuzla
+     - unbounded (1-induction)
+     - proved
+   * - The tracking FIFO never overflows. The queue and the tracked sectors
+       never take more than its 32 places, and the descriptor port is open
+       only while one is left.
      - ``srdc_sequencer``, full size
      - smtbmc bitwuzla
      - unbounded (1-induction)
@@ -478,14 +526,39 @@ of one sector. Without the first output FIFO assumption the control run
 loses a TLAST within 7 clocks, and without the last dispatch assumption the
 reassembly control pushes an empty beat inside a packet at step 4.
 
+The detector proof shows the dispatcher's side of those three. It reads
+``srdc_detector`` with port-only stand-ins for the input buffers, engines,
+soft-output units, reassembly and output FIFO
+(``dv/formal/srdc_detector_stubs.sv``), whose outputs the solver drives
+freely. It assumes the stream rules that the detector asserts on its input,
+that the equalizer sends the segments of a sector back to back with no
+empty sector between them, and that the record FIFO never overflows, whose
+depth still rests on the latency limit (see Sectors in flight in
+``doc/interface.rst``). The head property follows from the record FIFO's pointers,
+which the proof also states. Its control drops the back-to-back rule and
+pushes an empty record inside a sector at step 3.
+
+The reassembly order proof counts the columns read for the head record and,
+per engine, the finished blocks and the words read in the open block, and
+checks every read address, block release, record pop and pushed beat
+against them. Records leave only from the head, so the words of the records
+leave in dispatch order, each once. Its control expects a record to end one
+word later than it does and fails at step 2.
+
 The output FIFO order proof tracks one RAM entry the way the FIFO proof
 tracks a word, through the RAM, its read register and the two prefetch
 flops. abc pdr did not finish it within minutes, so we give k-induction
 the location of the tracked entry, the level as the RAM count plus the
 prefetched entries, and the write pointer as the read pointer plus the
 count. Together with the closing-beat proof, this gives one TLAST per
-sector at the port for every run without a datapath reset request. The
-closing beat that such a request adds is not proved.
+sector at the port for every run without a datapath reset request.
+
+The flush proof follows the packet open at the port through a reset
+request. The beat presented when the request comes may still leave, and
+any other beat under the request must be the closing beat of the open
+packet. With the order proof this gives one TLAST per sector at the port
+with a request as well. Its control takes the presented beat for a closing
+beat and fails at step 4.
 
 The sequencer proof counts the sectors that hold each slot, from the slot
 grants and frees, and follows one slot that the solver picks and keeps.
@@ -494,10 +567,15 @@ entry of the tracking FIFO younger than the last datapath reset, or with
 the current sector while it waits for its descriptor. It assumes what the
 sequencer's own input assertions say about the datapath. A sector is done
 in pairing order, and never in the flush pulse, the drain or the clock of
-the flush acknowledge. The acknowledge comes only on request, a sector
-ends only once its context arrived, and the tracking FIFO never
-overflows. The control run drops the pairing order and frees a slot that
-nobody holds at step 1.
+the flush acknowledge. The acknowledge comes only on request, and a sector
+ends only once its context arrived. The control run drops the pairing order
+and frees a slot that nobody holds at step 1.
+
+The same proof shows that the tracking FIFO never overflows, from the
+places the descriptor port reserves. Its control claims that the places
+never fill. Filling them takes 34 clocks, so the control holds the inputs
+that play no part at zero and runs on yices, which took about 3 minutes on
+a shared machine.
 
 The survivor bank proof is inductive in one step because the write, seek
 and decode banks are ``slot_q``, ``slot_q - 1`` and ``slot_q - 3``. Its
@@ -579,12 +657,13 @@ runs them and fails if one is killed, and ``make formal`` fails if a
 ``proved`` or ``waived`` row has no proof in the runner's list. A proved row
 is not a waiver, so no row of the table is waived now.
 
-A whole ``make formal`` took 4 minutes 44 seconds on two cores in the last
-run, most of it in the M33 and M13 proofs. In that run the sequencer proof
-and the Verilator lint of the sequencer and output FIFO wrappers failed,
-because the wrappers do not connect ports that the RTL has gained since. Not yet proved: that the reassembly
-pushes the words of the records in dispatch order, and the dispatcher's
-side of the assumptions above.
+In the last whole ``make formal`` run, on two cores of a machine loaded
+about twice over, 29 of the 30 runs ended as expected in 20 minutes 30
+seconds. The M33 equivalence proof hit the 600-second limit, against 228
+seconds on a quiet machine, and the tracking-place control took 410 seconds
+of the rest. Still not proved: that the record FIFO of the detector never
+overflows. Its 16 places for segment records rest on the latency limit, and
+the detector proof assumes it.
 
 Planned cases
 -------------
@@ -605,17 +684,33 @@ These cases wait for parts that are not built yet.
 Coverage
 --------
 
-``make coverage`` runs ``dv/coverage.py``. It builds every unit testbench
-and the top-level testbench a second time with Verilator's
-``--coverage-line --coverage-user`` in ``build/coverage``, runs their tests,
-merges the data files with ``verilator_coverage`` and checks the figures.
-Every runner has a coverage switch for this (``--coverage``, or
-``COVERAGE=1`` for ``dv/eq/run.sh`` and ``dv/seqregs/run.sh``), so the
-coverage run uses the same tests, and a test or RTL file added later is
-picked up without edits. The top-level part runs the default list of
-``tests.txt`` less its known issues, because a failing test stops its
-simulation before Verilator writes the data. Coverage builds compile their
-C++ at ``-O0``, since here the builds take longer than the simulations.
+``make test`` builds every unit testbench and the top-level testbench with
+Verilator's ``--coverage-line --coverage-user`` in ``build/coverage`` and
+leaves one data file per run there. ``make coverage`` then runs
+``dv/coverage.py --report-only``, which merges the data files with
+``verilator_coverage`` and checks the figures. The runs that pass or fail
+the tests are therefore the runs that are measured, and the top-level suite
+runs once. Every runner has a coverage switch (``--coverage``, or
+``COVERAGE=1`` for ``dv/eq/run.sh`` and ``dv/seqregs/run.sh``), which the
+make targets set, so a test or RTL file added later is picked up without
+edits. ``dv/coverage.py`` without ``--report-only`` still runs every bench
+itself.
+
+A top-level test that fails its own checks ends with ``$finish`` after the
+failure line, because Verilator writes no data after ``$fatal``, and the
+runner passes a test only on its pass line. So the known issues add their
+data like every other test. The report fails when a test of the default
+list has no data file or a data file is older than an RTL source, and it
+names a known issue that left none (after a time-out, for example).
+
+The unit testbenches compile their C++ at ``-O0``, where the build takes
+longer than the simulations. The top-level testbench compiles its
+evaluation code at ``-O1``, because at ``-O0`` its simulations ran about 12
+times slower (``throughput`` 190 s of CPU against 15.6 s, and 14.7 s for
+the default ``-Os`` build without coverage) and each test, model included,
+about 3.2 times slower. The ``-O1`` build takes longer, mostly in one 8 MB
+source file of the design's evaluation: 14 minutes against 4 at ``-O0``
+with four jobs on a loaded machine, and more than 15 at ``-Os``.
 
 Only ``rtl/*.sv`` is measured, and the figures count Verilator's points, not
 source lines:
@@ -642,9 +737,11 @@ lcov), the per-file table (``summary.txt``), every point not hit
 Results
 ~~~~~~~
 
-The ``make coverage`` run of ``.ci/run`` on a clean clone gave the figures
-below. It took about 21 minutes with two jobs, of which the unit testbenches
-took 10 and the top-level tests 12.
+The figures below come from the data that ``make test`` left, read by
+``make coverage`` (4 seconds). With four jobs on a machine loaded about
+twice over, ``make test-top`` took 21 minutes: 14 to build the testbench
+and 7 for the 67 tests, whose job times add up to 26 minutes, mostly in the
+model (the simulations took 111 seconds of CPU in all).
 
 .. list-table::
    :header-rows: 1
@@ -655,16 +752,15 @@ took 10 and the top-level tests 12.
      - Measured
    * - Line points
      - 90%
-     - 814 of 820 (99.3%)
+     - 818 of 820 (99.8%)
    * - Branch points
      - 90%
-     - 826 of 838 (98.6%)
+     - 833 of 842 (98.9%)
    * - Test-plan cover points
      - all
      - 39 of 39, one more excluded
 
-Every file not listed below has all its points hit. The points not hit are
-mostly saturation limits that no test drives into.
+Every file not listed below has all its points hit.
 
 .. list-table::
    :header-rows: 1
@@ -673,24 +769,14 @@ mostly saturation limits that no test drives into.
    * - File
      - Lines, branches
      - Points not hit
-   * - ``srdc_ingress.sv``
-     - 92.3%, 100%
-     - Saturation of the baseline and gain loops.
    * - ``srdc_timing_loop.sv``
      - 95.5%, 97.5%
-     - Saturation of the loop integrator, and the run clock count held at
-       its maximum.
-   * - ``srdc_nco.sv``
-     - 100%, 95.5%
-     - The sector clock count held at its maximum.
+     - Saturation of the loop integrator, the run clock count held at its
+       maximum, and a slip length above 15.
    * - ``srdc_regs.sv``
      - 100%, 95.0%
      - A global counter at its maximum, and a ``STATUS`` write with
        ``STAT_LOST`` clear.
-   * - ``srdc_sector_counters.sv``
-     - 100%, 87.5%
-     - The erased-column count at its maximum, and a head-offset histogram
-       bin at its maximum.
    * - ``srdc_elastic_buf.sv``
      - 100%, 95.0%
      - A sector closed with no data beat after its history beats, where the end
@@ -737,10 +823,11 @@ Cover points
 ~~~~~~~~~~~~
 
 The test-plan cover points are in ``dv/tb/srdc_tb_cover.sv``, which is bound
-into ``srdc_top`` and built only for coverage, because it reaches into the
-design by hierarchical names. A renamed signal therefore stops
-``make coverage`` and not ``make test``. The design's own cover points in the
-RTL are listed by the script but not required.
+into ``srdc_top`` in the coverage build only, because it reaches into the
+design by hierarchical names. Since ``make test`` builds with coverage, a
+renamed signal stops ``make test``, while ``make test-long`` and the mutant
+runs build without the file. The design's own cover points in the RTL are
+listed by the script but not required.
 
 .. list-table::
    :header-rows: 1
