@@ -239,20 +239,25 @@ Head-offset estimator
 ---------------------
 
 The estimator sits beside the elastic buffer and sees every front-end beat
-once. It cancels what it can decide in each lane and correlates the rest with
-slicer decisions of the other track, four columns a clock, and sums the
-products over 256-column windows. A window's products are complete two
+once. In dual-reader mode it cancels what it can decide in each lane and
+correlates the rest with slicer decisions of the other track, and in SRTR
+mode it squares the odd and even samples. Either way it takes four columns a
+clock and sums the products over 256-column windows, and it decides on the
+sums of the last seven windows, which lie wholly after an offset step by the
+time the step is 2,048 columns old. A window's products are complete two
 columns after its end, so our pipeline is skewed by two columns and runs one
 extra step after a sector's last beat. Each sector's words (decision filters,
-weights and hysteresis) are read from the threshold table at its first
+weights and the hysteresis of its mode) are read from the threshold table at its first
 history beat into one of two register sets, and the beats wait four clocks in
 a delay line so that the words are in place before the first column reaches
 the slicer. The previous sector keeps its own set while its last columns
 drain.
 
-Every finished window streams seventeen threshold words through one
-pipelined 21-by-17 multiplier, so the decision takes the same 31 clocks
-whatever its outcome. With ``bank_auto`` set, the bin after the window that
+Every finished window streams seventeen threshold words of its mode through
+one pipelined 21-by-17 multiplier, so the decision takes the same 31 clocks
+whatever its outcome. SRTR has its own thresholds in words 39 to 54, where
+the upper threshold of a bin is the next bin's lower one, so sixteen words
+hold the set. With ``bank_auto`` set, the bin after the window that
 ends a segment goes into a small FIFO as the bank of the next segment, and
 the equalizer loads that bank's coefficient set while the current segment
 still streams.

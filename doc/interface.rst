@@ -1128,8 +1128,11 @@ Coefficient ``i = (t * 2 + l) * 12 + k`` belongs to output track ``t``, lane
    * - 0x3084 to 0x3098
      - Decision filters and weights of the offset estimator, see `Table
        words`_
+   * - 0x309C to 0x30D8
+     - Hysteresis and lower thresholds of the SRTR estimator, see `Table
+       words`_
 
-Addresses 0x309C to 0x30FC are not mapped.
+Addresses 0x30DC to 0x30FC are not mapped.
 
 Table read ports
 ~~~~~~~~~~~~~~~~
@@ -2225,14 +2228,21 @@ Head-offset estimator
 The estimator picks the bank (target and equalizer pair) of every segment
 after the first from the head offset it sees in the lane samples. It works
 ahead of the equalizer, on each data column once, and decides once per
-256-column window. In dual-reader mode both readers move together, so the
-energies of the two lanes stay nearly equal at every offset and their ratio
-carries no usable information. What does change is how much of the other
-detected track each reader picks up. As the head moves towards track 1,
-reader 0 sees more of track 1 and reader 1 sees less of track 0. We measure
-those two cross-track amplitudes by correlating each lane with slicer
-decisions of the other track, after removing everything else we can decide,
-and compare them through a threshold table without dividing.
+256-column window. Every window gives two sums, ``N`` that rises with the
+offset and ``F`` that falls, and the estimator compares their ratio with a
+threshold table without dividing.
+
+In SRTR mode the reader sits between the two staggered tracks, and its even
+and odd samples fall on the island positions of track 0 and track 1. As the
+head moves towards track 1, the odd samples gain energy and the even samples
+lose it, so ``N`` and ``F`` are the odd and even sample energies. In
+dual-reader mode both readers move together, so the energies of the two
+lanes stay nearly equal at every offset and their ratio carries no usable
+information. What does change is how much of the other detected track each
+reader picks up. As the head moves towards track 1, reader 0 sees more of
+track 1 and reader 1 sees less of track 0. We measure those two cross-track
+amplitudes by correlating each lane with slicer decisions of the other
+track, after removing everything else we can decide.
 
 Integers are two's complement and every quantity below is exact. Columns
 are numbered as in `Media format and modes`_, from 0 at the first data
@@ -2251,7 +2261,16 @@ Column arithmetic
 ~~~~~~~~~~~~~~~~~
 
 ``x0[n]`` and ``x1[n]`` are the lane samples of column ``n`` (r0 and r1 in
-dual-reader mode) for ``0 <= n < L`` and zero outside that range. Each
+dual-reader mode, the even and odd samples in SRTR mode) for ``0 <= n < L``
+and zero outside that range. In SRTR mode the products of a column are its
+rounded sample energies, capped at 1023:
+
+.. code-block:: text
+
+   p_0[n] = min(1023, (x1[n]^2 + 8) >> 4)      (odd samples, N)
+   p_1[n] = min(1023, (x0[n]^2 + 8) >> 4)      (even samples, F)
+
+The rest of this section is dual-reader mode. Each
 column gives a slicer decision for both detected tracks from a 3-tap filter
 over both lanes:
 
@@ -2320,17 +2339,25 @@ Window sums and boxcar
 Window ``w`` gives ``N_w``, the sum of ``p_0[n]`` over its 256 columns, and
 ``F_w``, the same sum of ``p_1[n]``, and ``E_w``, the number of its excluded
 columns. A window is erased when ``E_w > 128``. The estimator decides on the sums over
-the last eight windows:
+the last seven windows:
 
 .. code-block:: text
 
-   BN_w = N_(w-7) + ... + N_w
-   BF_w = F_(w-7) + ... + F_w
+   BN_w = N_(w-6) + ... + N_w
+   BF_w = F_(w-6) + ... + F_w
 
 Windows before the sector's first window and erased windows count as
 zero. With 8-bit samples and 8-bit signed
-weights, ``|p| <= 896``, so ``N_w`` and ``F_w`` fit in 19 bits and ``BN``
-and ``BF`` in 22 bits. No sum is ever saturated.
+weights, ``|p| <= 896`` in dual-reader mode and ``p <= 1023`` in SRTR mode,
+so ``N_w`` and ``F_w`` fit in 19 bits and ``BN`` and ``BF`` in 22 bits. No
+sum is ever saturated.
+
+Seven windows are 1,792 columns. An offset step can fall anywhere in a
+window. The window that ends last by column ``s + 2047`` of a step starting
+at column ``s`` ends 1,792 to 2,047 columns after ``s``, and its seven
+windows all lie after the step. With eight, a step 200 columns into a window
+would leave 200 of the 2,048 summed columns from before the step, which for
+a 2.5 nm step moves the ratio by about 1.3 bins.
 
 Bin decision
 ~~~~~~~~~~~~
@@ -2338,14 +2365,17 @@ Bin decision
 The bin in force ``c`` starts each sector at the descriptor's ``bank_init``.
 Window ``w`` makes a decision when all of these hold:
 
-- the sector is in dual-reader mode,
+- the sector is in dual-reader or SRTR mode,
 - the window is complete,
 - the window is not erased,
 - ``BN_w > 0`` and ``BF_w > 0``.
 
 The estimator compares ``R = BN_w * 4096`` against thresholds times
 ``BF_w``, which is the ratio ``BN / BF`` against thresholds in Q4.12 without
-a divide. It keeps ``c`` when
+a divide. A dual-reader sector uses ``LOWER_b``, ``UPPER_b`` and ``HYST``,
+and an SRTR sector uses its own ``LOWER_S_b`` and ``HYST_S``, with
+``UPPER_S_b = LOWER_S_(b+1)``. Below, the dual-reader names stand for both.
+It keeps ``c`` when
 
 .. code-block:: text
 
@@ -2381,10 +2411,12 @@ clear the estimator still runs and reports, but every segment uses
 ``bank_init``.
 
 The decision of window ``w`` can be made once column ``256w + 257`` has
-arrived. By the count of the pipeline stages, the decision is reported and
-the bank entry leaves in the 31st clock after the beat that carries that
-column (the 32nd after the last beat for a window that ends with the
-sector). No test measures this latency. Every window streams seventeen threshold
+arrived. It is reported in the 31st clock after the beat that carries that
+column, and its bank entry is offered to the equalizer one clock later. A
+window that ends with the sector is reported in the 32nd clock after the
+sector's ``eos`` beat, or in the 31st after an ``eos`` beat of ``ncol`` 0,
+which itself completes the last products. The estimator's unit testbench
+checks these times on every report and bank entry. Every window streams seventeen threshold
 words through one pipelined multiplier, ``LOWER_c`` and ``UPPER_c`` for the
 keep test and then ``LOWER_1`` to ``LOWER_15`` for the count, so the time
 does not depend on the outcome. The threshold-table reads of a window wait
@@ -2415,15 +2447,16 @@ Every sector starts with ``c = bank_init`` and an empty boxcar. Nothing
 carries over from the sector before, so software that wants continuity sets
 ``bank_init`` from the previous sector's ``FINAL_BIN``.
 
-In conventional mode and in SRTR mode no window makes a decision, and every
-segment uses ``bank_init``. For SRTR we have not found an estimator that
-meets the tracking target (see `Measured tracking`_). The slicer decisions
-of a reader centred between two staggered tracks are wrong for 10% to 20% of
-bits, and the even and odd sample energies differ by only 4% across the
-whole offset range. A 7-tap least-squares slicer still leaves 7% to 14% of
-decisions wrong. Even the written bits used as decisions, which no detector
-can beat, settle only 87% of the steps, so better decisions alone cannot
-make this estimator meet the target in SRTR mode.
+In conventional mode no window makes a decision, and every segment uses
+``bank_init``.
+
+In SRTR mode the even and odd sample energies differ by only about 3% across
+the whole bank range, so a bin is about 0.2% of ratio wide and the estimator
+misses the tracking target by far (see `Measured tracking`_). We use the
+energy ratio anyway, because it needs no decisions. The slicer decisions of
+a reader centred between two staggered tracks are wrong for 10% to 20% of
+bits, and even the written bits used as decisions in a decision-aided
+estimator settle only 87% of the steps.
 
 Table words
 ~~~~~~~~~~~
@@ -2461,11 +2494,17 @@ sector's context.
      - ``CROSS``
      - ``NEAR_C`` in bits 7:0, ``NEAR_S`` in bits 15:8, ``FAR_C`` in bits
        23:16 and ``FAR_S`` in bits 31:24, 8-bit signed
+   * - 0x309C
+     - ``HYST_S``
+     - SRTR hysteresis, bits 15:0, unsigned Q4.12
+   * - 0x309C + b * 4
+     - ``LOWER_S_b``
+     - SRTR lower threshold of bin ``b`` (1 to 15), bits 15:0, unsigned Q4.12
 
-On the table read port these words are ``thr_addr`` 33 to 38. Addresses
-0x309C to 0x30FC are not mapped. The words must be written before a
-dual-reader sector with at least one complete window starts, because the
-RAM is not reset.
+On the table read port these words are ``thr_addr`` 33 to 54. Addresses
+0x30DC to 0x30FC are not mapped. Words 0 to 38 must be written before a
+dual-reader sector with at least one complete window starts, and words 39
+to 54 before such an SRTR sector, because the RAM is not reset.
 
 These are the words designed for the plant of the testbench, at 18 dB and
 the 16 bank offsets from -0.2 nm to 2.7 nm:
@@ -2489,6 +2528,11 @@ the 16 bank offsets from -0.2 nm to 2.7 nm:
        6594, 6753, 6913, 7076
    * - ``HYST``
      - 37
+   * - ``LOWER_S_1`` to ``LOWER_S_15``
+     - 4089, 4100, 4110, 4121, 4131, 4141, 4151, 4161, 4171, 4181, 4191,
+       4200, 4210, 4220, 4229
+   * - ``HYST_S``
+     - 2
 
 Per-sector report
 ~~~~~~~~~~~~~~~~~
@@ -2510,8 +2554,8 @@ holds:
    * - ``BIN_VALID``
      - At least one window of the sector made a decision
 
-A sector with no deciding window (conventional, SRTR, shorter than 256
-columns or erased throughout) has ``BIN_VALID`` clear and an empty
+A sector with no deciding window (conventional, shorter than 256 columns or
+erased throughout) has ``BIN_VALID`` clear and an empty
 histogram.
 
 Table design
@@ -2536,8 +2580,10 @@ instants are not the ideal ones, and the ratio moves with them. At offset 0
 the front end's ratio is about 4900 against 4650 with ideal sampling, and at
 2.66 nm about 7360 against 7660, so a table fitted on ideal sampling reads
 the head about 1.5 bins too far at the low end and too near at the high
-end. The table is written by ``offset_study.py --write`` into
-``dv/tests/cases/offset_words.json``.
+end. The SRTR thresholds are fitted the same way on the front end's SRTR
+lanes (1.15 G columns/s, two samples a column), and ``HYST_S`` is again a
+quarter of the median threshold step. Both tables are written by
+``offset_study.py --write`` into ``dv/tests/cases/offset_words.json``.
 
 Measured tracking
 ~~~~~~~~~~~~~~~~~

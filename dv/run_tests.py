@@ -27,10 +27,14 @@ TB_FILES = [
 
 # Tests that may fail without failing the run, each with its reason, by name or by name and seed
 KNOWN_ISSUES = {
-    "offset_track": "the offset-tracking target is missed on the RTL. The front end's sampling "
-                    "instants narrow the estimator's ratio range by about a fifth, and the float "
-                    "study with the front end in the loop settles only 58% of its steps. Windows, "
-                    "bins and banks match the model.",
+    "offset_track": "the offset-tracking target is missed on the RTL in dual-reader mode. The front "
+                    "end's lanes carry about 1.6 times the noise power of ideally sampled ones and "
+                    "twice the slicer errors, and the float study with the front end in the loop "
+                    "settles only 46% of its steps. Windows, bins and banks match the model.",
+    "offset_track_srtr": "the offset-tracking target is missed by far in SRTR mode. The even and odd "
+                         "energies differ by only about 3% over the bank range, so a bin is about 0.2% "
+                         "of ratio, and the float study settles 6% of its steps. Windows, bins and "
+                         "banks match the model.",
 }
 # The conventional-mode timing loop loses lock at 0.1% frequency offset, in the float model too
 for seed, column in ((31, "1,024"), (36, "25,600")):
@@ -61,6 +65,9 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "-MAKEFLAGS", "OPT_FAST=
 # The test-plan cover points reach into the design by hierarchical names, so they are built only
 # for coverage, where a renamed signal stops the coverage run and not the tests
 COVERAGE_FILES = ["dv/tb/srdc_tb_cover.sv"]
+
+# Estimator tests that run in SRTR mode, with the SRTR bins of the bank table
+SRTR_ESTIMATOR_TESTS = {"offset_switch_srtr", "offset_directed_srtr", "offset_track_srtr"}
 
 # Tests whose sectors run in more than one mode, so the bank holds one entry per mode
 MIXED_TESTS = {"throughput", "lms", "mode_change", "lock_hold", "asperity_relock_all"}
@@ -324,14 +331,13 @@ def compare_estimator(folder, test, flushed, cut):
             if fields != model:
                 problems.append(f"tag {tag}: record {fields}, model {model}")
     problems += directed_checks(test["name"], expected, records)
-    if test["name"] == "offset_track":
+    if test["name"] in ("offset_track", "offset_track_srtr"):
         problems += tracking_rate(folder, expected, reports)
     return problems
 
 
 # Offset tracking target: bin within one of the truth from column 2,048 of a step to its end
 BIN_CENTERS = [-0.2 + 2.9 * b / 15 for b in range(16)]
-SETTLE_WINDOW = 2048 // 256 - 1
 TRACK_TARGET = 0.95
 
 
@@ -354,7 +360,8 @@ def tracking_rate(folder, expected, reports):
                 index += 1
             in_force.append(held)
         truth = min(range(16), key=lambda b: abs(BIN_CENTERS[b] - offset))
-        windows = in_force[first // 256 + SETTLE_WINDOW : (first + length) // 256]
+        # From the last window that ends by column first + 2,047 to the last one before the next step
+        windows = in_force[(first + 2048) // 256 - 1 : (first + length) // 256]
         settled += all(abs(b - truth) <= 1 for b in windows)
         total += 1
     rate = settled / total if total else 0.0
@@ -369,6 +376,7 @@ def directed_checks(name, expected, records):
     """What each estimator test must exercise, judged on the model's windows."""
     problems = []
     dual = [est for est in expected if len(est.get("in_force", [])) > 0]
+    name = name.removesuffix("_srtr")
     if name in ("offset_switch", "offset_directed") and not all(est["tag"] in records for est in dual):
         problems.append("a status record is missing")
     if name == "offset_switch":
@@ -401,6 +409,8 @@ def run_checks(test, binary, banks_info, args):
     shutil.rmtree(folder, ignore_errors=True)
     folder.mkdir(parents=True)
     layout = "mixed" if name in MIXED_TESTS else {"smoke_conv": "conv", "smoke_srtr": "srtr"}.get(name, "dual")
+    if name in SRTR_ESTIMATOR_TESTS:
+        layout = "srtr"
     tables = banks_info["tables"]
     banks = write_bank_script(folder / "banks.txt", tables, layout, rotate=False)
     write_bank_script(folder / "banks_alt.txt", tables, layout, rotate=True)

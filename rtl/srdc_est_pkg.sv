@@ -6,7 +6,7 @@ package srdc_est_pkg;
   // Windows and sums
   localparam int unsigned WindowBeats = 64;
   localparam int unsigned WinPerSeg = 4;
-  localparam int unsigned Boxcar = 8;
+  localparam int unsigned Boxcar = 7;
   localparam int unsigned StepW = 15;
   localparam int unsigned DecTapW = 5;
   localparam int unsigned WeightW = 8;
@@ -35,7 +35,12 @@ package srdc_est_pkg;
   localparam logic [ThrWordW-1:0] WordDec = 6'd33;
   localparam logic [ThrWordW-1:0] WordOwn = 6'd37;
   localparam logic [ThrWordW-1:0] WordCross = 6'd38;
+  localparam logic [ThrWordW-1:0] WordSrtr = 6'd39;
   localparam int unsigned SetWords = 7;
+
+  // SRTR energies, rounded x^2 / 16 and capped to fit a product
+  localparam int unsigned EnergyShift = 4;
+  localparam int unsigned EnergyMax = 1023;
 
   // Beats wait this long before the arithmetic, so the new sector's words are in place
   localparam int unsigned InDelay = 4;
@@ -54,6 +59,7 @@ package srdc_est_pkg;
     weight_t far_s;
     logic [ThrW-1:0] hyst;
     logic dual;
+    logic srtr;
     logic bank_auto;
     logic [BankW-1:0] bank_init;
     logic table_copy;

@@ -2,10 +2,12 @@
 //
 // Every finished window streams seventeen threshold words through one
 // pipelined multiplier: the current bin's lower and upper thresholds widened by
-// the hysteresis, then LOWER_1 to LOWER_15 for the count. We always run the
-// whole stream, so the decision comes a fixed time after the window, and a
-// window that makes no decision runs it without reads. The bin in force goes
-// back to the column side, to the sector's report and to the equalizer.
+// the hysteresis, then LOWER_1 to LOWER_15 for the count. SRTR sectors read
+// their own set, where the upper threshold of a bin is the next lower one. We
+// always run the whole stream, so the decision comes a fixed time after the
+// window, and a window that makes no decision runs it without reads. The bin in
+// force goes back to the column side, to the sector's report and to the
+// equalizer.
 module srdc_offset_dec
   import srdc_pkg::*;
   import srdc_est_pkg::*;
@@ -54,6 +56,7 @@ module srdc_offset_dec
   logic [BankW-1:0] cur_q;
   logic [ThrW-1:0] hyst_q;
   logic copy_q;
+  logic srtr_q;
   logic has_slot_q;
   logic [SlotW-1:0] slot_q;
   logic [srdc_eq_pkg::SeqW-1:0] seq_q;
@@ -91,6 +94,7 @@ module srdc_offset_dec
       cur_q      <= bin_i;
       hyst_q     <= set_i.hyst;
       copy_q     <= set_i.table_copy;
+      srtr_q     <= set_i.srtr;
       has_slot_q <= set_i.has_slot;
       slot_q     <= set_i.slot;
       seq_q      <= set_i.seq;
@@ -101,8 +105,17 @@ module srdc_offset_dec
   assign req_o  = issue && decide_q;
   assign copy_o = copy_q;
 
+  // In SRTR the upper threshold of bin 15 is never used, so its read goes to LOWER_15
   always_comb begin
-    if (idx_q == '0) begin
+    if (srtr_q) begin
+      if (idx_q == '0) begin
+        addr_o = WordSrtr + ThrWordW'(cur_q);
+      end else if (idx_q == ReadIdxW'(1)) begin
+        addr_o = WordSrtr + ThrWordW'(cur_q) + ((cur_q == BankW'(NumBanks - 1)) ? '0 : ThrWordW'(1));
+      end else begin
+        addr_o = WordSrtr + ThrWordW'(idx_q - 1'b1);
+      end
+    end else if (idx_q == '0) begin
       addr_o = {1'b0, cur_q, 1'b0};
     end else if (idx_q == ReadIdxW'(1)) begin
       addr_o = {1'b0, cur_q, 1'b1};

@@ -1,11 +1,12 @@
 // Head-offset estimator, column side
 //
-// Each lane is correlated with slicer decisions of the other track after its
-// own track and its outer neighbour are cancelled, and the products are summed
-// over 256-column windows aligned to column 0. The pipeline takes four columns
-// a clock and is skewed by two columns, so the step of beat j completes the
-// products of columns 4j-2 to 4j+1, and one extra step follows a sector's last
-// beat. Every finished window leaves with its eight-window sums for the decision.
+// In dual-reader mode each lane is correlated with slicer decisions of the
+// other track after its own track and its outer neighbour are cancelled. In
+// SRTR mode the products are the odd and even sample energies. The products are
+// summed over 256-column windows aligned to column 0. The pipeline takes four
+// columns a clock and is skewed by two columns, so the step of beat j completes
+// the products of columns 4j-2 to 4j+1, and one extra step follows a sector's
+// last beat. Every finished window leaves with its seven-window sums.
 module srdc_offset_est
   import srdc_pkg::*;
   import srdc_est_pkg::*;
@@ -34,6 +35,7 @@ module srdc_offset_est
   `include "srdc_assert.svh"
 
   localparam int unsigned SumW = SampleW + DecTapW + 3;
+  localparam int unsigned SquareW = 2 * SampleW;
 
   // Beat classes, counted as the elastic buffer counts sectors
   logic beat_data;
@@ -92,6 +94,7 @@ module srdc_offset_est
   logic [2:0] ld_idx_q;
   logic ld_set_q;
   logic ld_copy_q;
+  logic ld_srtr_q;
   logic ld_req;
   logic [2:0] ld_idx;
   logic ld_set;
@@ -109,7 +112,7 @@ module srdc_offset_est
       3'd0, 3'd1, 3'd2, 3'd3: ld_addr = WordDec + ThrWordW'(ld_idx);
       3'd4: ld_addr = WordCross;
       3'd5: ld_addr = WordOwn;
-      default: ld_addr = WordHyst;
+      default: ld_addr = ld_srtr_q ? WordSrtr : WordHyst;
     endcase
   end
 
@@ -119,6 +122,7 @@ module srdc_offset_est
       ld_idx_q      <= '0;
       ld_set_q      <= 1'b0;
       ld_copy_q     <= 1'b0;
+      ld_srtr_q     <= 1'b0;
       ld_rd_valid_q <= 1'b0;
       ld_rd_idx_q   <= '0;
       ld_rd_set_q   <= 1'b0;
@@ -132,6 +136,7 @@ module srdc_offset_est
       if (sector_open) begin
         ld_set_q  <= !par_q;
         ld_copy_q <= open_ctx.table_copy;
+        ld_srtr_q <= (open_ctx.desc.mode == ModeSrtr);
       end
       if (ld_req) begin
         ld_busy_q <= (ld_idx != 3'(SetWords - 1));
@@ -159,6 +164,7 @@ module srdc_offset_est
   always_ff @(posedge clk_i) begin
     if (sector_open) begin
       set_q[!par_q].dual       <= (open_ctx.desc.mode == ModeDual);
+      set_q[!par_q].srtr       <= (open_ctx.desc.mode == ModeSrtr);
       set_q[!par_q].bank_auto  <= open_ctx.desc.bank_auto;
       set_q[!par_q].bank_init  <= open_ctx.desc.bank_init;
       set_q[!par_q].table_copy <= open_ctx.table_copy;
@@ -393,6 +399,28 @@ module srdc_offset_est
   logic signed [1:0][3:0][ResidW-1:0] f_resid_q;
   est_dec_t [3:0][NumTracks-1:0] f_dec_q;
   logic [3:0] f_excl_q;
+  logic [3:0] f_col_valid_q;
+  logic [1:0][3:0][ProductW-2:0] f_energy_q;
+
+  // SRTR energies, product 0 from the odd lane and product 1 from the even lane
+  logic [1:0][3:0][ProductW-2:0] e_energy;
+  logic [3:0] e_col_valid;
+
+  always_comb begin
+    for (int i = 0; i < 4; i++) begin
+      e_col_valid[i] = e_cols_q[i].valid;
+      for (int l = 0; l < NumLanes; l++) begin
+        logic signed [SampleW-1:0] x;
+        logic signed [SquareW-1:0] wide;
+        logic [SquareW-1:0] rounded;
+        x = (l == 0) ? e_cols_q[i].x1 : e_cols_q[i].x0;
+        wide = SquareW'(x);
+        rounded = (SquareW'(wide * wide) + SquareW'(1 << (EnergyShift - 1))) >> EnergyShift;
+        e_energy[l][i] = (rounded > SquareW'(EnergyMax)) ? (ProductW-1)'(EnergyMax) :
+            rounded[ProductW-2:0];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -406,15 +434,17 @@ module srdc_offset_est
 
   always_ff @(posedge clk_i) begin
     if (e_step_q) begin
-      e_prev_q     <= e_dec_q[3:2];
-      f_first_q    <= e_first_q;
-      f_tail_q     <= e_tail_q;
-      f_par_q      <= e_par_q;
-      f_step_idx_q <= e_step_idx_q;
-      f_valid_q    <= {e_cols_q[2].valid, e_cols_q[1].valid};
-      f_resid_q    <= e_resid;
-      f_dec_q      <= e_dec[4:1];
-      f_excl_q     <= e_excl_q;
+      e_prev_q      <= e_dec_q[3:2];
+      f_first_q     <= e_first_q;
+      f_tail_q      <= e_tail_q;
+      f_par_q       <= e_par_q;
+      f_step_idx_q  <= e_step_idx_q;
+      f_valid_q     <= {e_cols_q[2].valid, e_cols_q[1].valid};
+      f_resid_q     <= e_resid;
+      f_dec_q       <= e_dec[4:1];
+      f_excl_q      <= e_excl_q;
+      f_col_valid_q <= e_col_valid;
+      f_energy_q    <= e_energy;
     end
   end
 
@@ -440,7 +470,9 @@ module srdc_offset_est
         rest = $signed(f_resid_q[l][i]) - cross_c * ResidW'(cross_dec);
         clean = rest[ResidW-1] ? $signed(f_resid_q[l][i]) + outer_c :
             $signed(f_resid_q[l][i]) - outer_c;
-        if (cross_dec == 2'sd0 || f_excl_q[i]) begin
+        if (f_set.srtr) begin
+          f_prod[l][i] = (f_col_valid_q[i] && !f_excl_q[i]) ? ProductW'(f_energy_q[l][i]) : '0;
+        end else if (cross_dec == 2'sd0 || f_excl_q[i]) begin
           f_prod[l][i] = '0;
         end else if (cross_dec[1]) begin
           f_prod[l][i] = ProductW'(-clean);
@@ -593,7 +625,7 @@ module srdc_offset_est
     end
   end
 
-  // Eight-window boxcar, erased windows counting as zero
+  // Seven-window boxcar, erased windows counting as zero
   logic signed [Boxcar-1:0][1:0][WinSumW-1:0] box_q;
   logic signed [1:0][BoxSumW-1:0] box_sum_q;
   logic signed [1:0][WinSumW-1:0] b_add;
@@ -631,10 +663,14 @@ module srdc_offset_est
     end
   end
 
+  logic b_decides;
+
+  assign b_decides = set_q[b_par_q].dual || set_q[b_par_q].srtr;
+
   always_ff @(posedge clk_i) begin
     if (b_close_q) begin
       close_q.par    <= b_par_q;
-      close_q.decide <= set_q[b_par_q].dual && b_complete_q && !b_erased_q;
+      close_q.decide <= b_decides && b_complete_q && !b_erased_q;
       close_q.push   <= b_push_q && set_q[b_par_q].bank_auto;
       close_q.seg    <= b_seg_q;
       close_q.bn     <= b_total[0];

@@ -40,7 +40,7 @@ package srdc_regs_pkg;
   localparam int unsigned ThrAddrW = 6;
   localparam int unsigned ThrCopyWords = 64;
   localparam int unsigned ThrHystWord = 2 * NumBins;
-  localparam int unsigned ThrLastWord = ThrHystWord + 6;
+  localparam int unsigned ThrLastWord = ThrHystWord + 22;
 
   // Control and status bits
   localparam int unsigned CtrlDpReset = 0;

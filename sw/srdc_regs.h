@@ -44,6 +44,8 @@
 #define SRDC_THR_DEC(t, l)     (0x3084u + 4u * (2u * (uint32_t)(t) + (uint32_t)(l)))
 #define SRDC_THR_OWN           0x3094u
 #define SRDC_THR_CROSS         0x3098u
+#define SRDC_THR_SRTR_HYST     0x309Cu
+#define SRDC_THR_SRTR_LO(bin)  (0x309Cu + 4u * (uint32_t)(bin))
 
 /* CTRL */
 #define SRDC_CTRL_DP_RESET (1u << 0)

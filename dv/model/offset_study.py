@@ -16,13 +16,15 @@ import srdc_model as model  # noqa: E402
 SEED = 20261220
 SNR_DB = 18.0
 WINDOW = 256
-BOXCAR = 8
+BOXCAR = model.EST_BOXCAR
 NUM_BINS = 16
 BIN_CENTERS = np.linspace(-0.2, 2.7, NUM_BINS)
 BOUNDARIES = (BIN_CENTERS[:-1] + BIN_CENTERS[1:]) / 2
 
 STEPS = 200
 STEP_COLUMNS = 4096
+# Every step after the first starts this many columns at random past a multiple of STEP_COLUMNS
+STEP_JITTER = WINDOW
 SETTLE_COLUMNS = 2048
 OFFSET_MAX = 2.5
 TARGET_RATE = 0.95
@@ -62,15 +64,32 @@ FE_CFG.update(sync_pattern=0xA3C5, sync_win_start=195, sync_win_len=154)
 ADC_PER_COLUMN = 1.2
 
 
+def fe_config(mode):
+    """Front-end settings and ADC samples per column of a mode. SRTR runs at
+    the testbench's 1.15 G columns/s, with the sync window around its mark."""
+    if mode != plant.MODE_SRTR:
+        return FE_CFG, ADC_PER_COLUMN
+    adc_per_column = plant.ADC_RATE / plant.column_rate(mode)
+    centre = int((FE_CFG["preamble_len"] + 15) * adc_per_column)
+    cfg = dict(FE_CFG)
+    cfg.update(nco_step=int(adc_per_column / 2 * model.PHASE_ONE + 0.5), sync_win_start=centre - 130, sync_win_len=154)
+    return cfg, adc_per_column
+
+
 def fe_lanes(mode, offset_nm, columns, rng):
-    """Lanes of a dual-reader sector through the fixed-point front end of the model."""
-    data = rng.integers(0, 2, (2, columns))
-    written = plant.sector_bits(data, FE_CFG["preamble_len"], FE_CFG["sync_pattern"], 80, rng)
-    islands = plant.media(written.shape[1], mode, rng, written)
-    afe = plant.afe_sector(islands, mode, ADC_PER_COLUMN, 0.0, offset_nm, SNR_DB, rng, start_nm=1.0)
-    fe = model.frontend_sector(afe, FE_CFG, mode, columns)
+    """Lanes of a sector through the fixed-point front end of the model. A
+    sector whose sync mark is missed is drawn again."""
+    cfg, adc_per_column = fe_config(mode)
+    while True:
+        data = rng.integers(0, 2, (2, columns))
+        written = plant.sector_bits(data, cfg["preamble_len"], cfg["sync_pattern"], 80, rng)
+        islands = plant.media(written.shape[1], mode, rng, written)
+        afe = plant.afe_sector(islands, mode, adc_per_column, 0.0, offset_nm, SNR_DB, rng, start_nm=1.0)
+        fe = model.frontend_sector(afe, cfg, mode, columns)
+        if fe["length"] == columns:
+            break
     hist = model.EQ_HIST
-    start = FE_CFG["preamble_len"] + 16
+    start = cfg["preamble_len"] + 16
     levels = 2 * islands["bits"][:, start : start + columns] - 1
     return np.stack([fe["x0"][hist : hist + columns], fe["x1"][hist : hist + columns]]).astype(np.int64), levels
 
@@ -107,9 +126,9 @@ def to_weight(value):
 # Offline design of the estimator words
 
 
-def design_decision_taps(mode, rng, reach=1):
+def design_decision_taps(mode, rng, reach=1, lanes=plant_lanes):
     """2 * reach + 1 taps per lane and track, scaled so the largest is 15."""
-    x, levels = plant_lanes(mode, DESIGN_OFFSET, TRAIN_COLUMNS, rng)
+    x, levels = lanes(mode, DESIGN_OFFSET, TRAIN_COLUMNS, rng)
     span = range(-reach, reach + 1)
     columns = [shift(x[lane], k) for lane in range(2) for k in span]
     taps = np.zeros((2, 2, len(span)), dtype=np.int64)
@@ -119,13 +138,13 @@ def design_decision_taps(mode, rng, reach=1):
     return taps
 
 
-def design_dual_weights(rng):
+def design_dual_weights(rng, lanes=plant_lanes):
     """Centre and side weights of the own, near and far tracks at the design offset.
 
     Lane 0 sees track 1 at Ty - offset (near) and track -1 at Ty + offset
     (far). Lane 1 sees track 0 far and track 2 near, so one set serves both.
     """
-    x, levels = plant_lanes(plant.MODE_DUAL, DESIGN_OFFSET, TRAIN_COLUMNS, rng)
+    x, levels = lanes(plant.MODE_DUAL, DESIGN_OFFSET, TRAIN_COLUMNS, rng)
     rows = (ROW_BELOW, ROW_TRACK0, ROW_TRACK1, ROW_ABOVE)
     fits = []
     for lane in range(2):
@@ -205,6 +224,11 @@ def energy(x, dec, w):
     return np.stack([x[0] * x[0], x[1] * x[1]])
 
 
+def rounded_energy(x, dec, w):
+    """Recommended SRTR estimator, the odd and even energies as the block rounds them."""
+    return np.stack(model.est_energies(x))
+
+
 def sum_difference(x, dec, w):
     return np.stack([(x[0] + x[1]) ** 2, (x[0] - x[1]) ** 2])
 
@@ -258,14 +282,15 @@ class Tracker:
 
 
 class Estimator:
-    def __init__(self, mode, products, rng, lanes=plant_lanes, reach=1, oracle=False):
-        """With oracle set, the written bits stand in for the slicer decisions."""
+    def __init__(self, mode, products, rng, lanes=plant_lanes, reach=1, oracle=False, design=plant_lanes):
+        """With oracle set, the written bits stand in for the slicer decisions. The decision
+        filters and weights are designed on the design lanes."""
         self.mode = mode
         self.products = products
         self.lanes = lanes
         self.oracle = oracle
-        self.taps = design_decision_taps(mode, rng, reach)
-        self.weights = design_dual_weights(rng) if mode == plant.MODE_DUAL else design_srtr_weight(rng)
+        self.taps = design_decision_taps(mode, rng, reach, design)
+        self.weights = design_dual_weights(rng, design) if mode == plant.MODE_DUAL else design_srtr_weight(rng)
         self.table = self.calibrate(rng)
 
     def window_sums(self, x, levels):
@@ -287,30 +312,62 @@ class Estimator:
         self.swap = bool(totals[-1, 0] / totals[-1, 1] < totals[0, 0] / totals[0, 1])
         return threshold_table(totals[:, ::-1] if self.swap else totals)
 
-    def track(self, offsets, rng, sectors=False):
-        """Bin in force after every window of a run of steps.
+    def track(self, offsets, firsts, rng, sectors=False, bin_init=None):
+        """Bin in force after every window of a run of steps that start at the given columns.
 
-        With sectors set, every step is a sector of its own that starts from
-        the final bin of the one before, as software would set bank_init.
+        With sectors set, every step is a sector of its own that starts at a
+        window boundary from the final bin of the one before, as software
+        would set bank_init, or from bin_init when that is given.
         """
         tracker = Tracker(self.table, bin_init=0)
         in_force = []
-        for offset in offsets:
-            if sectors:
-                tracker = Tracker(self.table, bin_init=tracker.bin)
-            x, levels = self.lanes(self.mode, offset, STEP_COLUMNS, rng)
-            for rising, falling in self.window_sums(x, levels).T:
-                in_force.append(tracker.window(int(rising), int(falling)))
-        return np.array(in_force).reshape(len(offsets), -1)
+        if sectors:
+            for offset in offsets:
+                tracker = Tracker(self.table, bin_init=tracker.bin if bin_init is None else bin_init)
+                x, levels = self.lanes(self.mode, offset, STEP_COLUMNS, rng)
+                for rising, falling in self.window_sums(x, levels).T:
+                    in_force.append(tracker.window(int(rising), int(falling)))
+            return np.array(in_force)
+        ends = list(firsts[1:]) + [firsts[-1] + STEP_COLUMNS]
+        parts = [self.lanes(self.mode, offset, end - first, rng) for offset, first, end in zip(offsets, firsts, ends)]
+        x = np.concatenate([part[0] for part in parts], axis=1)
+        levels = np.concatenate([part[1] for part in parts], axis=1)
+        for rising, falling in self.window_sums(x, levels).T:
+            in_force.append(tracker.window(int(rising), int(falling)))
+        return np.array(in_force)
 
 
-def settle_rates(in_force, offsets):
+def step_columns(rng, count=STEPS, jitter=STEP_JITTER):
+    """First column of every step, the first at column 0."""
+    firsts = STEP_COLUMNS * np.arange(count) + rng.integers(0, jitter, count)
+    firsts[0] = 0
+    return firsts
+
+
+def step_windows(first, length):
+    """Windows that judge a step: from the last one that ends by column
+    first + 2,047 to the last one that ends before the next step."""
+    return (first + SETTLE_COLUMNS) // WINDOW - 1, (first + length) // WINDOW
+
+
+def settle_rates(in_force, offsets, firsts):
     """Share of steps within one bin of truth from column 2,048 to the next
     step, and share within one bin at column 2,048."""
+    ends = list(firsts[1:]) + [firsts[-1] + STEP_COLUMNS]
+    held = at_limit = 0
+    for offset, first, end in zip(offsets, firsts, ends):
+        start, stop = step_windows(first, end - first)
+        error = np.abs(in_force[start:stop] - truth_bin(offset))
+        held += bool(np.all(error <= 1))
+        at_limit += bool(error[0] <= 1)
+    return held / len(offsets), at_limit / len(offsets)
+
+
+def sector_accuracy(in_force, offsets):
+    """Share of whole sectors whose final bin is the bank nearest the truth, and within one bin."""
+    final = in_force.reshape(len(offsets), -1)[:, -1]
     truth = np.array([truth_bin(o) for o in offsets])
-    first = SETTLE_COLUMNS // WINDOW - 1
-    error = np.abs(in_force - truth[:, None])
-    return np.all(error[:, first:] <= 1, axis=1).mean(), (error[:, first] <= 1).mean()
+    return (final == truth).mean(), (np.abs(final - truth) <= 1).mean()
 
 
 CANDIDATES = {
@@ -322,27 +379,39 @@ CANDIDATES = {
     },
     "srtr": {
         "energy ratio": energy,
+        "energy ratio, rounded": rounded_energy,
         "own-track, cross removed": srtr_decision_aided,
         "own-track, 7-tap slicer": (srtr_decision_aided, {"reach": 3}),
         "own-track, written bits": (srtr_decision_aided, {"oracle": True}),
     },
 }
-RECOMMENDED = {"dual": "cross-track, outer cancelled", "srtr": None}
+RECOMMENDED = {"dual": "cross-track, outer cancelled", "srtr": "energy ratio, rounded"}
 MODES = {"dual": plant.MODE_DUAL, "srtr": plant.MODE_SRTR}
 
 
-def study(key, seed, sectors, front_end=False):
+def study(key, seed, sectors, front_end=False, accuracy=False, design_front_end=False):
+    """Settle rates of every candidate, or with accuracy set the share of
+    whole sectors that end on the right bin, every sector from bin 0."""
     offsets = np.random.default_rng(seed).uniform(0.0, OFFSET_MAX, STEPS)
+    firsts = step_columns(np.random.default_rng([seed, 3]))
+    # A sector of its own per step starts on a window boundary
+    if sectors or accuracy:
+        firsts = STEP_COLUMNS * np.arange(STEPS)
     results = {}
     estimators = {}
     for name, candidate in CANDIDATES[key].items():
-        if front_end and name != RECOMMENDED[key]:
+        if (front_end or accuracy) and name != RECOMMENDED[key]:
             continue
         products, options = candidate if isinstance(candidate, tuple) else (candidate, {})
         lanes = fe_lanes if front_end else plant_lanes
-        estimator = Estimator(MODES[key], products, np.random.default_rng([seed, 1]), lanes, **options)
-        in_force = estimator.track(offsets, np.random.default_rng([seed, 2]), sectors)
-        results[name] = settle_rates(in_force, offsets)
+        design = fe_lanes if design_front_end else plant_lanes
+        estimator = Estimator(MODES[key], products, np.random.default_rng([seed, 1]), lanes, design=design, **options)
+        if accuracy:
+            in_force = estimator.track(offsets, firsts, np.random.default_rng([seed, 2]), True, bin_init=0)
+            results[name] = sector_accuracy(in_force, offsets)
+        else:
+            in_force = estimator.track(offsets, firsts, np.random.default_rng([seed, 2]), sectors)
+            results[name] = settle_rates(in_force, offsets, firsts)
         estimators[name] = estimator
     return results, estimators
 
@@ -356,8 +425,8 @@ def print_words(estimator):
     print(f"  HYST: {hyst}")
 
 
-def table_words(estimator):
-    """The 39 threshold-table words of a dual-reader estimator, by word index."""
+def table_words(estimator, srtr):
+    """The 55 threshold-table words of the dual-reader and SRTR estimators, by word index."""
     lower, upper, hyst = estimator.table
     words = []
     for b in range(NUM_BINS):
@@ -370,52 +439,66 @@ def table_words(estimator):
     w = estimator.weights
     words.append((w["own_c"] & 0xFF) | (w["own_s"] & 0xFF) << 8)
     words.append((w["near_c"] & 0xFF) | (w["near_s"] & 0xFF) << 8 | (w["far_c"] & 0xFF) << 16 | (w["far_s"] & 0xFF) << 24)
+    lower, _, hyst = srtr.table
+    words.append(hyst)
+    words += [int(lower[b]) for b in range(1, NUM_BINS)]
     return words
 
 
 def write_words(path, seed):
-    """Decision filters and weights from ideal sampling, thresholds from the front end's lanes."""
+    """Decision filters and weights from ideal sampling, thresholds of both modes from the front end's lanes."""
     estimator = Estimator(plant.MODE_DUAL, outer_cancelled, np.random.default_rng([seed, 1]), fe_lanes)
+    srtr = Estimator(plant.MODE_SRTR, rounded_energy, np.random.default_rng([seed, 1]), fe_lanes)
     table = {
         "generated": "Generated by dv/model/offset_study.py --write, do not edit by hand",
         "seed": seed,
         "snr_db": SNR_DB,
-        "words": [f"{word:08x}" for word in table_words(estimator)],
+        "words": [f"{word:08x}" for word in table_words(estimator, srtr)],
     }
     pathlib.Path(path).write_text(json.dumps(table, indent=1) + "\n")
 
 
 def main(argv=None):
+    global SNR_DB
     parser = argparse.ArgumentParser(description="offset-tracking settle rate per mode")
     parser.add_argument("--mode", choices=sorted(MODES), nargs="+", default=["dual", "srtr"])
     parser.add_argument("--seed", type=int, default=SEED)
+    parser.add_argument("--snr", type=float, default=SNR_DB, help="SNR in dB of calibration and tracking")
     parser.add_argument("--sectors", action="store_true", help="restart the estimator at every step")
+    parser.add_argument("--accuracy", action="store_true",
+                        help="share of whole sectors, each from bin 0, whose final bin is the nearest bank")
     parser.add_argument("--words", action="store_true", help="print the designed estimator words")
-    parser.add_argument("--write", metavar="PATH", help="write the dual-reader table words as JSON and stop")
+    parser.add_argument("--write", metavar="PATH", help="write the table words of both modes as JSON and stop")
     parser.add_argument("--front-end", action="store_true",
-                        help="calibrate and track on lanes from the fixed-point front end (dual only)")
+                        help="calibrate and track on lanes from the fixed-point front end")
+    parser.add_argument("--design-front-end", action="store_true",
+                        help="design the decision filters and weights on the front end's lanes too")
     args = parser.parse_args(argv)
+    SNR_DB = args.snr
     if args.write:
         write_words(args.write, args.seed)
         return 0
 
     met = True
     print(f"{STEPS} steps in 0 to {OFFSET_MAX} nm held {STEP_COLUMNS} columns, SNR {SNR_DB:g} dB, {NUM_BINS} bins")
-    print("mode  estimator                      within one bin from 2048  at 2048")
+    if args.accuracy:
+        print("mode  estimator                      final bin nearest  within one")
+    else:
+        print("mode  estimator                      within one bin from 2048  at 2048")
     for key in args.mode:
-        if args.front_end and key != "dual":
-            continue
-        results, estimators = study(key, args.seed, args.sectors, args.front_end)
+        results, estimators = study(key, args.seed, args.sectors, args.front_end, args.accuracy,
+                                    args.design_front_end)
         for name, (held, at_limit) in results.items():
             mark = "  recommended" if name == RECOMMENDED[key] else ""
-            print(f"{key:5s} {name:30s} {held:24.3f}  {at_limit:7.3f}{mark}")
-        if RECOMMENDED[key] is None:
-            met = False
-        else:
-            met = met and results[RECOMMENDED[key]][0] >= TARGET_RATE
-            if args.words:
-                print_words(estimators[RECOMMENDED[key]])
-    print(f"target {TARGET_RATE:.2f} within one bin from column 2048: {'met' if met else 'missed'}")
+            if args.accuracy:
+                print(f"{key:5s} {name:30s} {held:17.3f}  {at_limit:10.3f}{mark}")
+            else:
+                print(f"{key:5s} {name:30s} {held:24.3f}  {at_limit:7.3f}{mark}")
+        met = met and results[RECOMMENDED[key]][0] >= TARGET_RATE
+        if args.words:
+            print_words(estimators[RECOMMENDED[key]])
+    if not args.accuracy:
+        print(f"target {TARGET_RATE:.2f} within one bin from column 2048: {'met' if met else 'missed'}")
     return 0 if met else 1
 
 

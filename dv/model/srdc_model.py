@@ -512,7 +512,7 @@ ST_ABANDONED = 1 << 7
 # Head-offset estimator
 
 EST_WINDOW = 256
-EST_BOXCAR = 8
+EST_BOXCAR = 7
 EST_MAX_EXCLUDED = 128
 EST_BINS = 16
 EST_FRAC = 12
@@ -521,6 +521,10 @@ THR_DEC = 33
 THR_OWN = 37
 THR_CROSS = 38
 THR_WORDS = 39
+THR_SRTR = 39
+THR_SRTR_WORDS = 16
+EST_ENERGY_SHIFT = 4
+EST_ENERGY_MAX = 1023
 
 
 def est_shift(v, k):
@@ -535,11 +539,18 @@ def est_shift(v, k):
     return out
 
 
-def est_words(words):
-    """Threshold-table copy as the estimator reads it."""
-    missing = [i for i in range(THR_WORDS) if i not in words]
+def est_words(words, mode=MODE_DUAL):
+    """Threshold-table copy as the estimator of a dual-reader or SRTR sector reads it."""
+    if mode == MODE_SRTR:
+        needed = range(THR_SRTR, THR_SRTR + THR_SRTR_WORDS)
+    else:
+        needed = range(THR_WORDS)
+    missing = [i for i in needed if i not in words]
     if missing:
         raise ValueError(f"threshold-table words {missing} of the table copy were never written")
+    if mode == MODE_SRTR:
+        lower = [0] + [words[THR_SRTR + b] & 0xFFFF for b in range(1, EST_BINS)]
+        return {"lower": lower, "upper": lower[1:] + [0xFFFF], "hyst": words[THR_SRTR] & 0xFFFF}
     lower = [words[2 * b] & 0xFFFF for b in range(EST_BINS)]
     upper = [words[2 * b + 1] & 0xFFFF for b in range(EST_BINS)]
     dec = np.zeros((2, 2, 3), dtype=np.int64)
@@ -561,6 +572,12 @@ def est_words(words):
         "far_c": signed((cross >> 16) & 0xFF, 8),
         "far_s": signed((cross >> 24) & 0xFF, 8),
     }
+
+
+def est_energies(x):
+    """SRTR products: the odd lane's energy rises with offset, the even lane's falls."""
+    return [np.minimum((x[lane] * x[lane] + (1 << (EST_ENERGY_SHIFT - 1))) >> EST_ENERGY_SHIFT, EST_ENERGY_MAX)
+            for lane in (1, 0)]
 
 
 def est_products(x, w):
@@ -596,9 +613,9 @@ def offset_estimate(x0, x1, erase, length, mode, bank_auto, bank_init, words):
     in_force = [None] * windows
     counts = [None] * windows
     bin_now = bank_init
-    if mode == MODE_DUAL and windows > 0:
+    if mode in (MODE_DUAL, MODE_SRTR) and windows > 0:
         try:
-            w = est_words(words)
+            w = est_words(words, mode)
         except ValueError:
             # Without bank_auto the packet does not depend on the words, only the report does
             if bank_auto:
@@ -609,7 +626,8 @@ def offset_estimate(x0, x1, erase, length, mode, bank_auto, bank_init, words):
         excluded = np.zeros(length, dtype=bool)
         for k in range(-2, 3):
             excluded |= est_shift(erased, k)
-        products = [np.where(excluded, 0, p) for p in est_products(x, w)]
+        raw = est_energies(x) if mode == MODE_SRTR else est_products(x, w)
+        products = [np.where(excluded, 0, p) for p in raw]
         box = []
         for window in range(windows):
             first = window * EST_WINDOW
@@ -1116,7 +1134,7 @@ class Registers:
         elif BANK_BASE <= addr < BANK_END:
             entry, word = divmod((addr - BANK_BASE) >> 2, BANK_WORDS)
             self.copies[1 - self.active].setdefault(entry, [0] * BANK_WORDS)[word] = data
-        elif THR_BASE <= addr < THR_BASE + 4 * THR_WORDS:
+        elif THR_BASE <= addr < THR_BASE + 4 * (THR_SRTR + THR_SRTR_WORDS):
             self.thr[1 - self.active][(addr - THR_BASE) >> 2] = data
         elif addr == REG_CTRL:
             if data & 1:

@@ -1121,3 +1121,23 @@ def test_slip_not_counted_in_a_fresh_run():
 
     slips, _, _ = slip_study.run_sector(model.MODE_DUAL, 0.001, 1, 2048, 30.0, False, 0.55)
     assert slips == 0
+
+
+def test_srtr_energies_round_and_cap():
+    x = np.array([[0, 3, 4, -128, 127], [1, -4, 5, 2, -128]])
+    odd, even = model.est_energies(x)
+    assert odd.tolist() == [0, 1, 2, 0, 1023]
+    assert even.tolist() == [0, 1, 1, 1023, 1008]
+
+
+def test_srtr_bin_from_energy_ratio():
+    # Odd energy 100 and even 95 a column give a ratio of 4311 in Q4.12, between LOWER_S_10 and LOWER_S_11
+    length = 2048
+    x0 = np.full(model.EQ_HIST + length, 39)
+    x1 = np.full(model.EQ_HIST + length, 40)
+    words = {model.THR_SRTR: 2}
+    words.update({model.THR_SRTR + b: 4100 + 20 * b for b in range(1, 16)})
+    est = model.offset_estimate(x0, x1, np.zeros(len(x0), dtype=bool), length, model.MODE_SRTR, 1, 0, words)
+    assert est["in_force"] == [10] * 8
+    assert est["seg_banks"] == [0, 10]
+    assert est["final_bin"] == 10 and est["bin_valid"] == 1

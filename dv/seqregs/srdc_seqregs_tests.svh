@@ -19,7 +19,7 @@ task automatic test_regs();
       16'h1800,
       16'h2000,
       16'h2FFC,
-      16'h309C,
+      16'h30DC,
       16'h30FC,
       16'h3100,
       16'h4000,

@@ -1065,12 +1065,12 @@ function automatic void set_offsets(sector_plan sector, int first_cols[$], real 
 endfunction
 
 // Offset raised 0.5 nm every segment, so that every segment boundary switches the bank
-task automatic test_offset_switch();
+task automatic test_offset_switch(int mode);
   read_plan read;
   int firsts[$];
   real offsets[$];
   checker_setup();
-  read = new_read(ModeDual, '{6144, 1500});
+  read = new_read(mode, '{6144, 1500});
   for (int s = 0; s < 6; s++) begin
     firsts.push_back(1024 * s);
     offsets.push_back(0.5 * s);
@@ -1085,11 +1085,11 @@ endtask
 // A step that first moves the bin in the window ending on segment 0's last body column, an
 // erased window, and a slow ramp over several bin edges. The bit error check is off, because
 // the banks trail the offset on purpose here.
-task automatic test_offset_directed();
+task automatic test_offset_directed(int mode);
   read_plan read;
   real ramp[$];
   int firsts[$];
-  read = new_read(ModeDual, '{2048, 3072, 8192});
+  read = new_read(mode, '{2048, 3072, 8192});
   foreach (read.sectors[i]) read.sectors[i].bank_auto = 1;
   read.sectors[0].bank_init = 0;
   set_offsets(read.sectors[0], '{0, 768}, '{0.0, 2.7});
@@ -1108,13 +1108,15 @@ task automatic test_offset_directed();
   read_records();
 endtask
 
-// Offset tracking at 18 dB: steps of 4,096 columns to offsets drawn between 0 and 2.5 nm, 15
-// steps to a sector. The runner judges the bins against the offsets in steps.txt.
+// Offset tracking at 18 dB: 15 steps to a sector, to offsets drawn between 0 and 2.5 nm. Every
+// step after a sector's first starts at a random column up to 255 past a multiple of 4,096, so
+// that steps fall anywhere in a window. The runner judges the bins against the steps in steps.txt.
 localparam int TrackStepCols = 4096;
 localparam int TrackStepsPerSector = 15;
 localparam real TrackOffsetMax = 2.5;
+localparam int TrackJitterCols = 256;
 
-task automatic test_offset_track();
+task automatic test_offset_track(int mode);
   read_plan read = new();
   int steps = 200;
   int fd;
@@ -1123,34 +1125,35 @@ task automatic test_offset_track();
   default_snr  = 18.0;
   plant.snr_db = default_snr;
   checker_setup();
+  fd = $fopen({out_dir, "/steps.txt"}, "w");
   for (int first = 0; first < steps; first += TrackStepsPerSector) begin
     int count = (steps - first < TrackStepsPerSector) ? steps - first : TrackStepsPerSector;
-    sector_plan sector = new_sector(ModeDual, count * TrackStepCols);
+    sector_plan sector = new_sector(mode, count * TrackStepCols);
     int firsts[$];
     real offsets[$];
     sector.bank_auto = 1;
     sector.bank_init = 0;
     for (int k = 0; k < count; k++) begin
-      firsts.push_back(k * TrackStepCols);
+      int jitter = int'($floor(TrackJitterCols * rand_steps.uniform()));
+      if (jitter >= TrackJitterCols) jitter = TrackJitterCols - 1;
+      firsts.push_back(k * TrackStepCols + ((k == 0) ? 0 : jitter));
       offsets.push_back(TrackOffsetMax * rand_steps.uniform());
     end
     set_offsets(sector, firsts, offsets);
     read.sectors.push_back(sector);
-  end
-  mark_last(read);
-  reads.push_back(read);
-  fd = $fopen({out_dir, "/steps.txt"}, "w");
-  foreach (read.sectors[s])
-    for (int k = 0; k < read.sectors[s].length / TrackStepCols; k++)
+    for (int k = 0; k < count; k++)
       $fwrite(
           fd,
           "%0d %0d %0d %f\n",
-          read.sectors[s].tag,
-          k * TrackStepCols,
-          TrackStepCols,
-          read.sectors[s].data_offset[k*TrackStepCols]
+          sector.tag,
+          firsts[k],
+          ((k == count - 1) ? sector.length : firsts[k+1]) - firsts[k],
+          offsets[k]
       );
+  end
   $fclose(fd);
+  mark_last(read);
+  reads.push_back(read);
   run_reads();
   read_records();
 endtask
@@ -1262,9 +1265,12 @@ task automatic run_test();
     "throughput": test_throughput();
     "lms": test_lms();
     "slip": test_slip();
-    "offset_switch": test_offset_switch();
-    "offset_directed": test_offset_directed();
-    "offset_track": test_offset_track();
+    "offset_switch": test_offset_switch(ModeDual);
+    "offset_directed": test_offset_directed(ModeDual);
+    "offset_track": test_offset_track(ModeDual);
+    "offset_switch_srtr": test_offset_switch(ModeSrtr);
+    "offset_directed_srtr": test_offset_directed(ModeSrtr);
+    "offset_track_srtr": test_offset_track(ModeSrtr);
     "mode_change": test_mode_change();
     "slots_full": test_slots_full();
     "gate_fall_early": test_gate_fall_early();
