@@ -10,7 +10,8 @@ LINT_BUILDS := rtl/srdc.f:srdc_top rtl/srdc_engine.f:srdc_engine rtl/srdc_sova.f
 	rtl/srdc_seqregs.f:srdc_sequencer rtl/srdc_seqregs.f:srdc_regs
 
 .PHONY: all lint test elab mutants formal coverage fxloss offset-study lms-study slip-study synth \
-	test-model test-engine test-sova test-eq test-detector test-seqregs test-timing test-top test-long clean
+	test-model test-engine test-sova test-eq test-detector test-seqregs test-timing test-offset test-top test-long \
+	clean
 
 all: lint test elab
 
@@ -23,7 +24,7 @@ lint:
 	  slang -q -Werror -Irtl -f $$list --top $$top; \
 	done
 
-test: test-model test-engine test-sova test-eq test-detector test-seqregs test-timing test-top
+test: test-model test-engine test-sova test-eq test-detector test-seqregs test-timing test-offset test-top
 
 test-model:
 	$(PYTHON) -m pytest -q dv/model
@@ -45,6 +46,9 @@ test-seqregs:
 
 test-timing:
 	$(PYTHON) dv/timing/run_timing.py
+
+test-offset:
+	$(PYTHON) dv/offset/run_offset.py
 
 test-top:
 	$(PYTHON) dv/run_tests.py -j 2

@@ -75,6 +75,18 @@ Unit testbenches
        phase by 0.55 of a column in the data of the second of two sectors,
        which takes the integrator over, and expects at least one counted
        slip there and none in the first.
+   * - Head-offset estimator
+     - ``make test-offset``
+     - Beats and table words from ``dv/offset/gen_vectors.py``, with the
+       model's decisions. Directed sectors in dual-reader and SRTR mode with
+       the offset rising every segment, erasure bursts that erase a window
+       and scattered erased columns, both table copies, ``bank_auto`` clear,
+       a conventional sector, an empty beat, a sector shorter than a window,
+       a sector ending on an ``eos`` beat of ``ncol`` 0, and two runs of 24
+       random sectors at 14, 18 and 30 dB. Every window report and bank
+       entry is compared with the model, and the time from the beat carrying
+       the deciding column is checked on each (31 clocks to the report, one
+       more to the bank entry).
 
 Top-level tests
 ---------------
@@ -184,25 +196,26 @@ that a segment stream keeps one bank.
        one. Reads the status records and expects at least one loop slip in
        that sector and none in the others. Bits are not checked, since the
        jumped sector can decode one column off.
-   * - ``offset_switch``
-     - Automatic banks in a 6,144-column dual-reader sector whose head
+   * - ``offset_switch``, ``offset_switch_srtr``
+     - Automatic banks in a 6,144-column dual-reader (SRTR) sector whose head
        offset rises 0.5 nm per segment, so that the bank changes at every
-       segment boundary, at 2.0 G columns/s.
-   * - ``offset_directed``
-     - An offset step at column 768 that first moves the bin in the window
+       segment boundary, at 2.0 (1.15) G columns/s.
+   * - ``offset_directed``, ``offset_directed_srtr``
+     - In dual-reader (SRTR) mode, an offset step at column 768 that first moves the bin in the window
        ending on segment 0's last body column, a 256-sample asperity that
        excludes more than half of a window's columns, and a slow ramp over 1.6 nm where the
        hysteresis holds the bin against the count at least once. Note that
        clipped samples are erased too, so many windows in every test make no
        decision.
-   * - ``offset_track``
-     - The offset-tracking target at 18 dB in dual-reader mode: head offset
-       stepped every 4,096 columns to values drawn between 0 and 2.5 nm, 15
-       steps to a sector with ``bank_init`` 0. A step settles when the bin in
-       force is within one bin of the bank offset nearest the truth from the
-       window ending on the step's column 2,047 to its end. ``make test``
-       runs 30 steps and ``make test-long`` the full 200, and both must reach
-       95%.
+   * - ``offset_track``, ``offset_track_srtr``
+     - The offset-tracking target at 18 dB in dual-reader (SRTR) mode: head
+       offset stepped to values drawn between 0 and 2.5 nm, 15 steps to a
+       sector with ``bank_init`` 0. Every step after a sector's first starts
+       at a random column 0 to 255 past a multiple of 4,096. A step settles
+       when the bin in force is within one bin of the bank offset nearest the
+       truth from the last window that ends by the step's column 2,047 to
+       the last window before the next step. ``make test`` runs 30 steps and
+       ``make test-long`` the full 200, and both must reach 95%.
    * - ``mode_change``
      - One read of back-to-back sectors that changes mode at every start.
    * - ``slots_full``
