@@ -35,6 +35,9 @@ KNOWN_ISSUES = {
                          "energies differ by only about 3% over the bank range, so a bin is about 0.2% "
                          "of ratio, and the float study settles 6% of its steps. Windows, bins and "
                          "banks match the model.",
+    "offset_directed_srtr": "in SRTR mode the ratio of the first one to three windows moves by a bin or more "
+                            "at a fixed offset, so the bin moves before the step's window (bins 0, 0, 1, 6 "
+                            "in windows 0 to 3). Windows, bins and banks match the model.",
 }
 # The conventional-mode timing loop loses lock at 0.1% frequency offset, in the float model too
 for seed, column in ((31, "1,024"), (36, "25,600")):

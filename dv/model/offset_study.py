@@ -256,7 +256,7 @@ def threshold_table(cal_sums):
 
 
 class Tracker:
-    """Boxcar over the last eight windows and the bin in force with hysteresis."""
+    """Boxcar over the last seven windows and the bin in force with hysteresis."""
 
     def __init__(self, table, bin_init):
         self.lower, self.upper, self.hyst = table

@@ -1064,7 +1064,9 @@ function automatic void set_offsets(sector_plan sector, int first_cols[$], real 
   end
 endfunction
 
-// Offset raised 0.5 nm every segment, so that every segment boundary switches the bank
+// Offset raised 0.58 nm every segment, over the whole bank range, so that every segment boundary
+// switches the bank. A decision sums seven windows and three of them lie in the segment before,
+// so consecutive decisions differ by the step, about three bins.
 task automatic test_offset_switch(int mode);
   read_plan read;
   int firsts[$];
@@ -1073,7 +1075,7 @@ task automatic test_offset_switch(int mode);
   read = new_read(mode, '{6144, 1500});
   for (int s = 0; s < 6; s++) begin
     firsts.push_back(1024 * s);
-    offsets.push_back(0.5 * s);
+    offsets.push_back(-0.2 + 0.58 * s);
   end
   foreach (read.sectors[i]) read.sectors[i].bank_auto = 1;
   read.sectors[0].bank_init = 15;
