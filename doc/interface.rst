@@ -2456,7 +2456,7 @@ misses the tracking target by far (see `Measured tracking`_). We use the
 energy ratio anyway, because it needs no decisions. The slicer decisions of
 a reader centred between two staggered tracks are wrong for 10% to 20% of
 bits, and even the written bits used as decisions in a decision-aided
-estimator settle only 87% of the steps.
+estimator settle only 82% of the steps.
 
 Table words
 ~~~~~~~~~~~
@@ -2589,12 +2589,14 @@ Measured tracking
 ~~~~~~~~~~~~~~~~~
 
 The script ``dv/model/offset_study.py`` measures the offset-tracking target
-with the float plant: 200 steps to offsets drawn uniformly between 0 and
-2.5 nm, each held for 4,096 columns, at 18 dB. A step counts as settled when
-the bin in force is within one bin of the bank offset nearest the truth
-after the window that ends on column 2,047 of the step and after every
-later window of the step. The estimator runs from the step before (bin and
-boxcar carried over), or, with ``--sectors``, restarts at each step with
+with the float plant at 18 dB: 200 steps to offsets drawn uniformly between
+0 and 2.5 nm. Step ``k`` starts at column ``4096k + j``, with ``j`` drawn
+from 0 to 255 for every step after the first, so steps fall anywhere in a
+window. A step counts as settled when the bin in force is within one bin of
+the bank offset nearest the truth after the last window that ends by the
+step's column 2,047 and after every later window that ends before the next
+step. The estimator runs on through the steps (bin and boxcar carried over),
+or, with ``--sectors``, restarts at each step, on a window boundary, with
 ``bank_init`` set to the previous final bin.
 
 .. list-table::
@@ -2607,84 +2609,152 @@ boxcar carried over), or, with ``--sectors``, restarts at each step with
      - Within one bin at 2,048
    * - Dual
      - Lane energy ratio
-     - 0.015
-     - 0.065
+     - 0.010
+     - 0.035
    * - Dual
      - Sum and difference energy ratio
-     - 0.015
-     - 0.110
+     - 0.000
+     - 0.080
    * - Dual
      - Cross-track, own track removed only
-     - 0.745
-     - 0.915
+     - 0.730
+     - 0.895
    * - Dual
      - Cross-track, outer track cancelled (this specification)
-     - 0.985
+     - 0.975
      - 0.990
    * - Dual, ``--sectors``
      - Cross-track, outer track cancelled
-     - 0.980
      - 0.985
+     - 0.990
    * - Dual, ``--front-end``
      - Cross-track, outer track cancelled
-     - 0.580
-     - 0.845
+     - 0.455
+     - 0.770
+   * - Dual, ``--front-end --design-front-end``
+     - Cross-track, filters and weights designed on the front end's lanes
+     - 0.435
+     - 0.745
    * - SRTR
-     - Even and odd energy ratio
+     - Even and odd energy ratio, rounded (this specification)
+     - 0.060
+     - 0.480
+   * - SRTR, ``--front-end``
+     - Even and odd energy ratio, rounded
      - 0.055
-     - 0.535
+     - 0.440
    * - SRTR
      - Own track, cross track removed
-     - 0.060
-     - 0.405
+     - 0.055
+     - 0.435
    * - SRTR
      - Own track, 7-tap slicer
-     - 0.105
-     - 0.545
+     - 0.095
+     - 0.445
    * - SRTR
      - Own track, written bits as decisions
-     - 0.870
-     - 0.945
+     - 0.815
+     - 0.935
 
-The target is 0.95. With ideal sampling, dual-reader mode meets it on the
-script's seed, but the margin is small. Over five other seeds the settled
-rate ranges from 0.935 to 0.985, and the hysteresis was chosen on four of
-the six seeds. SRTR misses it by far.
+The target is 0.95. With ideal sampling, dual-reader mode meets it, but the
+margin is small. SRTR misses it by far, and even written bits as decisions
+would not meet it.
 
 The lanes in this study are the plant sampled at the ideal instants and
 quantized by the ADC, except with ``--front-end``, where every step is a
 sector of its own through the fixed-point front end of the model (timing
-recovery and ingress loops included, no frequency offset) and the table is
-calibrated the same way. With the front end in the loop the ratio spans
-about 4,900 to 7,400 over the bank range instead of 4,500 to 7,600, so a bin
-is about a fifth narrower, the spread of an eight-window ratio is about a
-fifth larger, and the settled rate falls to 0.58. Designing the decision filters and
-weights on the front end's lanes as well gives the same 0.58. The erasure
-rule is not applied in the study.
+recovery and ingress loops included, no frequency offset), its lanes are
+placed in the stream at the step's columns, and the thresholds are
+calibrated on such lanes. The erasure rule is not applied in the study.
 
-On the RTL the same target is measured by the ``offset_track`` test at the
-top level, with the testbench's plant at 18 dB, 15 steps of 4,096 columns to
-a dual-reader sector and ``bank_init`` 0 at every sector start. The bins of
-every window are the RTL's own, and they match the model.
+The front end costs dual-reader mode half its settled steps. We fitted each
+lane on the written bits of the four tracks around it (five columns each)
+at 0 nm and 2.5 nm. On the front end's lanes the residual is about 9.9 ADC
+steps rms against 7.6 with ideal sampling, so the noise power is about 1.6
+times as large. At 40 dB the two are 8.4 and 4.7, so the front end adds
+about 7 steps rms of its own that does not fall with the noise. That points
+at the interpolation of a 1.2-sample-per-column converter without an
+anti-aliasing filter. The cubic interpolator also widens the along-track pulse,
+lowering the centre weight of a lane's own track from about 47.8 to 44.1 and
+raising its side weights from about 10.9 to 13.0. The slicer decisions are
+then wrong for 2.5% to 6.5% of bits against 0.7% to 2.8%, and the
+outer-track decisions fail more often too. Even with the written bits as
+decisions the ratio spans only 1.16 to 1.65 between 0 and 2.5 nm, against
+1.09 to 1.73 with ideal sampling. A bin is therefore narrower while the
+spread of a seven-window ratio is larger, and decision filters and weights
+designed on the front end's lanes do not help. The seven windows are all
+that fit after a step that falls anywhere in a window, so the statistic
+cannot be averaged for longer by the deadline. The lane quality of the
+front end has to improve before dual-reader mode can meet the target.
+
+For comparison with single-sector estimation, ``--accuracy`` runs every
+step as a sector of its own from bin 0 and counts the sectors whose final
+bin is the bank nearest the truth:
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 22 24 24
+   :widths: 16 16 17 17 17 17
+
+   * - Mode
+     - Lanes
+     - Nearest, 18 dB
+     - Within one, 18 dB
+     - Nearest, 14 dB
+     - Within one, 14 dB
+   * - Dual
+     - Ideal
+     - 0.615
+     - 1.000
+     - 0.410
+     - 0.775
+   * - Dual
+     - Front end
+     - 0.345
+     - 0.795
+     - 0.165
+     - 0.520
+   * - SRTR
+     - Ideal
+     - 0.155
+     - 0.415
+     - 0.105
+     - 0.295
+   * - SRTR
+     - Front end
+     - 0.125
+     - 0.425
+     - 0.040
+     - 0.245
+
+The thresholds of each row are calibrated at the SNR of the row. The
+16 bins are 0.19 nm apart, so the nearest bank is a hard test, and within
+one bin is the closer match to a 0.25 nm grid of offset levels.
+
+On the RTL the same target is measured by the ``offset_track`` and
+``offset_track_srtr`` tests at the top level, with the testbench's plant at
+18 dB, 15 steps to a sector, ``bank_init`` 0 at every sector start and step
+columns drawn as in the study. The bins of every window are the RTL's own,
+and they match the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 20 20
 
    * - Run
+     - Seed
      - Steps
-     - Settled
-     - Target
-   * - ``make test-long`` (seed 28)
-     - 200
-     - 0.560
-     - 0.95
-   * - ``make test`` (seed 27)
+     - Dual settled
+     - SRTR settled
+   * - ``make test``
+     - 27, 63
      - 30
-     - 0.667
-     - 0.95
+     - 0.567
+     - 0.067
+   * - ``make test-long``
+     - 28, 64
+     - 200
+     - 0.435
+     - 0.020
 
-Dual-reader mode misses the target on the RTL for the reason the
-``--front-end`` study shows. The narrower ratio range comes from the
-recovered sampling instants, and the noise of an eight-window sum then
-spans more than a bin.
+Both modes miss the target on the RTL, dual-reader mode for the front end's
+lane quality described above and SRTR mode for the small energy contrast.

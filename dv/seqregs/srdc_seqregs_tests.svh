@@ -143,7 +143,7 @@ task automatic test_tables();
     end
   rd_expect(AddrThr + 16'h80, 32'h0000_1234);
 
-  // Estimator words, the last one at 0x3098
+  // Estimator words, the last dual-reader one at 0x3098 and the last SRTR one at 0x30D8
   wr(AddrThr + 16'h98, 32'h0410_0516);
   rd_expect(AddrThr + 16'h98, 32'h0410_0516);
   thr_req  = 1;
@@ -152,7 +152,15 @@ task automatic test_tables();
   tick();
   thr_req = 0;
   expect_eq("thr port estimator word", thr_rdata, 32'h0410_0516);
-  wr(AddrThr + 16'h9C, 32'h0, 1);
+  wr(AddrThr + 16'hD8, 32'h0000_1085);
+  rd_expect(AddrThr + 16'hD8, 32'h0000_1085);
+  thr_req  = 1;
+  thr_copy = 1;
+  thr_addr = 6'd54;
+  tick();
+  thr_req = 0;
+  expect_eq("thr port SRTR word", thr_rdata, 32'h0000_1085);
+  wr(AddrThr + 16'hDC, 32'h0, 1);
 
   // The equalizer keeps the port: an APB access waits while it asks
   fork
