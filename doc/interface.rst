@@ -2672,9 +2672,11 @@ lane on the written bits of the four tracks around it (five columns each)
 at 0 nm and 2.5 nm. On the front end's lanes the residual is about 9.9 ADC
 steps rms against 7.6 with ideal sampling, so the noise power is about 1.6
 times as large. At 40 dB the two are 8.4 and 4.7, so the front end adds
-about 7 steps rms of its own that does not fall with the noise. That points
-at the interpolation of a 1.2-sample-per-column converter without an
-anti-aliasing filter. The cubic interpolator also widens the along-track pulse,
+about 7 steps rms of its own that does not fall with the noise. Most of it
+is baseline wander. The baseline loop of the testbench's settings (shift 6)
+slices on a fixed level, and the spread of the data levels then moves the
+baseline. With the loop off the residual falls to 8.2 at 18 dB and 6.1 at
+40 dB. The cubic interpolator also widens the along-track pulse,
 lowering the centre weight of a lane's own track from about 47.8 to 44.1 and
 raising its side weights from about 10.9 to 13.0. The slicer decisions are
 then wrong for 2.5% to 6.5% of bits against 0.7% to 2.8%, and the
@@ -2685,7 +2687,9 @@ spread of a seven-window ratio is larger, and decision filters and weights
 designed on the front end's lanes do not help. The seven windows are all
 that fit after a step that falls anywhere in a window, so the statistic
 cannot be averaged for longer by the deadline. The lane quality of the
-front end has to improve before dual-reader mode can meet the target.
+front end has to improve before dual-reader mode can meet the target, and
+the thresholds must be calibrated with the front-end settings that the
+testbench uses.
 
 For comparison with single-sector estimation, ``--accuracy`` runs every
 step as a sector of its own from bin 0 and counts the sectors whose final

@@ -28,9 +28,10 @@ TB_FILES = [
 # Tests that may fail without failing the run, each with its reason, by name or by name and seed
 KNOWN_ISSUES = {
     "offset_track": "the offset-tracking target is missed on the RTL in dual-reader mode. The front "
-                    "end's lanes carry about 1.6 times the noise power of ideally sampled ones and "
-                    "twice the slicer errors, and the float study with the front end in the loop "
-                    "settles only 46% of its steps. Windows, bins and banks match the model.",
+                    "end's lanes carry about 1.6 times the noise power of ideally sampled ones, "
+                    "mostly baseline wander of the testbench's baseline loop setting, and twice the "
+                    "slicer errors, and the float study with the front end in the loop settles only "
+                    "46% of its steps. Windows, bins and banks match the model.",
     "offset_track_srtr": "the offset-tracking target is missed by far in SRTR mode. The even and odd "
                          "energies differ by only about 3% over the bank range, so a bin is about 0.2% "
                          "of ratio, and the float study settles 6% of its steps. Windows, bins and "
