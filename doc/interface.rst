@@ -2676,7 +2676,8 @@ about 7 steps rms of its own that does not fall with the noise. Most of it
 is baseline wander. The baseline loop of the testbench's settings (shift 6)
 slices on a fixed level, and the spread of the data levels then moves the
 baseline. With the loop off the residual falls to 8.2 at 18 dB and 6.1 at
-40 dB. The cubic interpolator also widens the along-track pulse,
+40 dB, and the ``--front-end`` study settles 0.615 of its steps (0.880
+within one bin at 2,048). The cubic interpolator also widens the along-track pulse,
 lowering the centre weight of a lane's own track from about 47.8 to 44.1 and
 raising its side weights from about 10.9 to 13.0. The slicer decisions are
 then wrong for 2.5% to 6.5% of bits against 0.7% to 2.8%, and the

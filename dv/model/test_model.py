@@ -1098,9 +1098,12 @@ def test_estimator_erasure_short_sector_and_modes():
 
     short = model.offset_estimate(x0, x1, erase, 255, model.MODE_DUAL, 1, 6, words)
     assert short["bin_valid"] == 0 and short["hist"] == [0] * 16 and short["seg_banks"] == [6]
-    for mode in (model.MODE_CONV, model.MODE_SRTR):
-        other = model.offset_estimate(x0, x1, erase, length, mode, 1, 6, {})
-        assert other["bin_valid"] == 0 and other["seg_banks"] == [6, 6]
+    conv = model.offset_estimate(x0, x1, erase, length, model.MODE_CONV, 1, 6, {})
+    assert conv["bin_valid"] == 0 and conv["seg_banks"] == [6, 6]
+    srtr = model.offset_estimate(x0, x1, erase, length, model.MODE_SRTR, 1, 6, words)
+    assert srtr["bin_valid"] == 1 and None not in srtr["in_force"]
+    with pytest.raises(ValueError):
+        model.offset_estimate(x0, x1, erase, length, model.MODE_SRTR, 1, 6, {})
     manual = model.offset_estimate(x0, x1, erase, length, model.MODE_DUAL, 0, 6, words)
     assert manual["seg_banks"] == [6, 6] and manual["bin_valid"] == 1
 
