@@ -12,7 +12,8 @@ LINT_BUILDS := rtl/srdc.f:srdc_top rtl/srdc_engine.f:srdc_engine rtl/srdc_sova.f
 	rtl/srdc_seqregs.f:srdc_sequencer rtl/srdc_seqregs.f:srdc_regs
 
 .PHONY: all lint test elab mutants formal coverage fxloss offset-study lms-study slip-study synth \
-	test-model test-engine test-sova test-eq test-detector test-seqregs test-timing test-ingress test-counters test-top test-long clean
+	test-model test-engine test-sova test-eq test-detector test-seqregs test-timing test-ingress test-counters \
+	test-offset test-top test-long clean
 
 all: lint test elab
 
@@ -27,7 +28,7 @@ lint:
 
 # Every testbench is built with coverage, so the runs that pass or fail the tests also leave the
 # coverage data under build/coverage for `make coverage`
-test: test-model test-engine test-sova test-eq test-detector test-seqregs test-timing test-ingress test-counters test-top
+test: test-model test-engine test-sova test-eq test-detector test-seqregs test-timing test-ingress test-counters test-offset test-top
 
 test-model:
 	$(PYTHON) -m pytest -q dv/model
@@ -55,6 +56,9 @@ test-ingress:
 
 test-counters:
 	$(PYTHON) dv/counters/run_counters.py --coverage
+
+test-offset:
+	$(PYTHON) dv/offset/run_offset.py
 
 test-top:
 	$(PYTHON) dv/run_tests.py --coverage -j $(TOP_JOBS)

@@ -1214,8 +1214,11 @@ Coefficient ``i = (t * 2 + l) * 12 + k`` belongs to output track ``t``, lane
    * - 0x3084 to 0x3098
      - Decision filters and weights of the offset estimator, see `Table
        words`_
+   * - 0x309C to 0x30D8
+     - Hysteresis and lower thresholds of the SRTR estimator, see `Table
+       words`_
 
-Addresses 0x309C to 0x30FC are not mapped.
+Addresses 0x30DC to 0x30FC are not mapped.
 
 Table read ports
 ~~~~~~~~~~~~~~~~
@@ -2316,14 +2319,21 @@ Head-offset estimator
 The estimator picks the bank (target and equalizer pair) of every segment
 after the first from the head offset it sees in the lane samples. It works
 ahead of the equalizer, on each data column once, and decides once per
-256-column window. In dual-reader mode both readers move together, so the
-energies of the two lanes stay nearly equal at every offset and their ratio
-carries no usable information. What does change is how much of the other
-detected track each reader picks up. As the head moves towards track 1,
-reader 0 sees more of track 1 and reader 1 sees less of track 0. We measure
-those two cross-track amplitudes by correlating each lane with slicer
-decisions of the other track, after removing everything else we can decide,
-and compare them through a threshold table without dividing.
+256-column window. Every window gives two sums, ``N`` that rises with the
+offset and ``F`` that falls, and the estimator compares their ratio with a
+threshold table without dividing.
+
+In SRTR mode the reader sits between the two staggered tracks, and its even
+and odd samples fall on the island positions of track 0 and track 1. As the
+head moves towards track 1, the odd samples gain energy and the even samples
+lose it, so ``N`` and ``F`` are the odd and even sample energies. In
+dual-reader mode both readers move together, so the energies of the two
+lanes stay nearly equal at every offset and their ratio carries no usable
+information. What does change is how much of the other detected track each
+reader picks up. As the head moves towards track 1, reader 0 sees more of
+track 1 and reader 1 sees less of track 0. We measure those two cross-track
+amplitudes by correlating each lane with slicer decisions of the other
+track, after removing everything else we can decide.
 
 Integers are two's complement and every quantity below is exact. Columns
 are numbered as in `Media format and modes`_, from 0 at the first data
@@ -2343,7 +2353,16 @@ Column arithmetic
 ~~~~~~~~~~~~~~~~~
 
 ``x0[n]`` and ``x1[n]`` are the lane samples of column ``n`` (r0 and r1 in
-dual-reader mode) for ``0 <= n < L`` and zero outside that range. Each
+dual-reader mode, the even and odd samples in SRTR mode) for ``0 <= n < L``
+and zero outside that range. In SRTR mode the products of a column are its
+rounded sample energies, capped at 1023:
+
+.. code-block:: text
+
+   p_0[n] = min(1023, (x1[n]^2 + 8) >> 4)      (odd samples, N)
+   p_1[n] = min(1023, (x0[n]^2 + 8) >> 4)      (even samples, F)
+
+The rest of this section is dual-reader mode. Each
 column gives a slicer decision for both detected tracks from a 3-tap filter
 over both lanes:
 
@@ -2412,17 +2431,25 @@ Window sums and boxcar
 Window ``w`` gives ``N_w``, the sum of ``p_0[n]`` over its 256 columns, and
 ``F_w``, the same sum of ``p_1[n]``, and ``E_w``, the number of its excluded
 columns. A window is erased when ``E_w > 128``. The estimator decides on the sums over
-the last eight windows:
+the last seven windows:
 
 .. code-block:: text
 
-   BN_w = N_(w-7) + ... + N_w
-   BF_w = F_(w-7) + ... + F_w
+   BN_w = N_(w-6) + ... + N_w
+   BF_w = F_(w-6) + ... + F_w
 
 Windows before the sector's first window and erased windows count as
 zero. With 8-bit samples and 8-bit signed
-weights, ``|p| <= 896``, so ``N_w`` and ``F_w`` fit in 19 bits and ``BN``
-and ``BF`` in 22 bits. No sum is ever saturated.
+weights, ``|p| <= 896`` in dual-reader mode and ``p <= 1023`` in SRTR mode,
+so ``N_w`` and ``F_w`` fit in 19 bits and ``BN`` and ``BF`` in 22 bits. No
+sum is ever saturated.
+
+Seven windows are 1,792 columns. An offset step can fall anywhere in a
+window. The window that ends last by column ``s + 2047`` of a step starting
+at column ``s`` ends 1,792 to 2,047 columns after ``s``, and its seven
+windows all lie after the step. With eight, a step 200 columns into a window
+would leave 200 of the 2,048 summed columns from before the step, which for
+a 2.5 nm step moves the ratio by about 1.3 bins.
 
 Bin decision
 ~~~~~~~~~~~~
@@ -2430,14 +2457,17 @@ Bin decision
 The bin in force ``c`` starts each sector at the descriptor's ``bank_init``.
 Window ``w`` makes a decision when all of these hold:
 
-- the sector is in dual-reader mode,
+- the sector is in dual-reader or SRTR mode,
 - the window is complete,
 - the window is not erased,
 - ``BN_w > 0`` and ``BF_w > 0``.
 
 The estimator compares ``R = BN_w * 4096`` against thresholds times
 ``BF_w``, which is the ratio ``BN / BF`` against thresholds in Q4.12 without
-a divide. It keeps ``c`` when
+a divide. A dual-reader sector uses ``LOWER_b``, ``UPPER_b`` and ``HYST``,
+and an SRTR sector uses its own ``LOWER_S_b`` and ``HYST_S``, with
+``UPPER_S_b = LOWER_S_(b+1)``. Below, the dual-reader names stand for both.
+It keeps ``c`` when
 
 .. code-block:: text
 
@@ -2473,10 +2503,12 @@ clear the estimator still runs and reports, but every segment uses
 ``bank_init``.
 
 The decision of window ``w`` can be made once column ``256w + 257`` has
-arrived. By the count of the pipeline stages, the decision is reported and
-the bank entry leaves in the 31st clock after the beat that carries that
-column (the 32nd after the last beat for a window that ends with the
-sector). No test measures this latency. Every window streams seventeen threshold
+arrived. It is reported in the 31st clock after the beat that carries that
+column, and its bank entry is offered to the equalizer one clock later. A
+window that ends with the sector is reported in the 32nd clock after the
+sector's ``eos`` beat, or in the 31st after an ``eos`` beat of ``ncol`` 0,
+which itself completes the last products. The estimator's unit testbench
+checks these times on every report and bank entry. Every window streams seventeen threshold
 words through one pipelined multiplier, ``LOWER_c`` and ``UPPER_c`` for the
 keep test and then ``LOWER_1`` to ``LOWER_15`` for the count, so the time
 does not depend on the outcome. The threshold-table reads of a window wait
@@ -2509,15 +2541,16 @@ Every sector starts with ``c = bank_init`` and an empty boxcar. Nothing
 carries over from the sector before, so software that wants continuity sets
 ``bank_init`` from the previous sector's ``FINAL_BIN``.
 
-In conventional mode and in SRTR mode no window makes a decision, and every
-segment uses ``bank_init``. For SRTR we have not found an estimator that
-meets the tracking target (see `Measured tracking`_). The slicer decisions
-of a reader centred between two staggered tracks are wrong for 10% to 20% of
-bits, and the even and odd sample energies differ by only 4% across the
-whole offset range. A 7-tap least-squares slicer still leaves 7% to 14% of
-decisions wrong. Even the written bits used as decisions, which no detector
-can beat, settle only 87% of the steps, so better decisions alone cannot
-make this estimator meet the target in SRTR mode.
+In conventional mode no window makes a decision, and every segment uses
+``bank_init``.
+
+In SRTR mode the even and odd sample energies differ by only about 3% across
+the whole bank range, so a bin is about 0.2% of ratio wide and the estimator
+misses the tracking target by far (see `Measured tracking`_). We use the
+energy ratio anyway, because it needs no decisions. The slicer decisions of
+a reader centred between two staggered tracks are wrong for 10% to 20% of
+bits, and even the written bits used as decisions in a decision-aided
+estimator settle only 82% of the steps.
 
 Table words
 ~~~~~~~~~~~
@@ -2555,11 +2588,17 @@ sector's context.
      - ``CROSS``
      - ``NEAR_C`` in bits 7:0, ``NEAR_S`` in bits 15:8, ``FAR_C`` in bits
        23:16 and ``FAR_S`` in bits 31:24, 8-bit signed
+   * - 0x309C
+     - ``HYST_S``
+     - SRTR hysteresis, bits 15:0, unsigned Q4.12
+   * - 0x309C + b * 4
+     - ``LOWER_S_b``
+     - SRTR lower threshold of bin ``b`` (1 to 15), bits 15:0, unsigned Q4.12
 
-On the table read port these words are ``thr_addr`` 33 to 38. Addresses
-0x309C to 0x30FC are not mapped. The words must be written before a
-dual-reader sector with at least one complete window starts, because the
-RAM is not reset.
+On the table read port these words are ``thr_addr`` 33 to 54. Addresses
+0x30DC to 0x30FC are not mapped. Words 0 to 38 must be written before a
+dual-reader sector with at least one complete window starts, and words 39
+to 54 before such an SRTR sector, because the RAM is not reset.
 
 These are the words designed for the plant of the testbench, at 18 dB and
 the 16 bank offsets from -0.2 nm to 2.7 nm:
@@ -2583,6 +2622,11 @@ the 16 bank offsets from -0.2 nm to 2.7 nm:
        6594, 6753, 6913, 7076
    * - ``HYST``
      - 37
+   * - ``LOWER_S_1`` to ``LOWER_S_15``
+     - 4089, 4100, 4110, 4121, 4131, 4141, 4151, 4161, 4171, 4181, 4191,
+       4200, 4210, 4220, 4229
+   * - ``HYST_S``
+     - 2
 
 Per-sector report
 ~~~~~~~~~~~~~~~~~
@@ -2604,8 +2648,8 @@ holds:
    * - ``BIN_VALID``
      - At least one window of the sector made a decision
 
-A sector with no deciding window (conventional, SRTR, shorter than 256
-columns or erased throughout) has ``BIN_VALID`` clear and an empty
+A sector with no deciding window (conventional, shorter than 256 columns or
+erased throughout) has ``BIN_VALID`` clear and an empty
 histogram.
 
 Table design
@@ -2630,19 +2674,23 @@ instants are not the ideal ones, and the ratio moves with them. At offset 0
 the front end's ratio is about 4900 against 4650 with ideal sampling, and at
 2.66 nm about 7360 against 7660, so a table fitted on ideal sampling reads
 the head about 1.5 bins too far at the low end and too near at the high
-end. The table is written by ``offset_study.py --write`` into
-``dv/tests/cases/offset_words.json``.
+end. The SRTR thresholds are fitted the same way on the front end's SRTR
+lanes (1.15 G columns/s, two samples a column), and ``HYST_S`` is again a
+quarter of the median threshold step. Both tables are written by
+``offset_study.py --write`` into ``dv/tests/cases/offset_words.json``.
 
 Measured tracking
 ~~~~~~~~~~~~~~~~~
 
 The script ``dv/model/offset_study.py`` measures the offset-tracking target
-with the float plant: 200 steps to offsets drawn uniformly between 0 and
-2.5 nm, each held for 4,096 columns, at 18 dB. A step counts as settled when
-the bin in force is within one bin of the bank offset nearest the truth
-after the window that ends on column 2,047 of the step and after every
-later window of the step. The estimator runs from the step before (bin and
-boxcar carried over), or, with ``--sectors``, restarts at each step with
+with the float plant at 18 dB: 200 steps to offsets drawn uniformly between
+0 and 2.5 nm. Step ``k`` starts at column ``4096k + j``, with ``j`` drawn
+from 0 to 255 for every step after the first, so steps fall anywhere in a
+window. A step counts as settled when the bin in force is within one bin of
+the bank offset nearest the truth after the last window that ends by the
+step's column 2,047 and after every later window that ends before the next
+step. The estimator runs on through the steps (bin and boxcar carried over),
+or, with ``--sectors``, restarts at each step, on a window boundary, with
 ``bank_init`` set to the previous final bin.
 
 .. list-table::
@@ -2655,84 +2703,157 @@ boxcar carried over), or, with ``--sectors``, restarts at each step with
      - Within one bin at 2,048
    * - Dual
      - Lane energy ratio
-     - 0.015
-     - 0.065
+     - 0.010
+     - 0.035
    * - Dual
      - Sum and difference energy ratio
-     - 0.015
-     - 0.110
+     - 0.000
+     - 0.080
    * - Dual
      - Cross-track, own track removed only
-     - 0.745
-     - 0.915
+     - 0.730
+     - 0.895
    * - Dual
      - Cross-track, outer track cancelled (this specification)
-     - 0.985
+     - 0.975
      - 0.990
    * - Dual, ``--sectors``
      - Cross-track, outer track cancelled
-     - 0.980
      - 0.985
+     - 0.990
    * - Dual, ``--front-end``
      - Cross-track, outer track cancelled
-     - 0.580
-     - 0.845
+     - 0.455
+     - 0.770
+   * - Dual, ``--front-end --design-front-end``
+     - Cross-track, filters and weights designed on the front end's lanes
+     - 0.435
+     - 0.745
    * - SRTR
-     - Even and odd energy ratio
+     - Even and odd energy ratio, rounded (this specification)
+     - 0.060
+     - 0.480
+   * - SRTR, ``--front-end``
+     - Even and odd energy ratio, rounded
      - 0.055
-     - 0.535
+     - 0.440
    * - SRTR
      - Own track, cross track removed
-     - 0.060
-     - 0.405
+     - 0.055
+     - 0.435
    * - SRTR
      - Own track, 7-tap slicer
-     - 0.105
-     - 0.545
+     - 0.095
+     - 0.445
    * - SRTR
      - Own track, written bits as decisions
-     - 0.870
-     - 0.945
+     - 0.815
+     - 0.935
 
-The target is 0.95. With ideal sampling, dual-reader mode meets it on the
-script's seed, but the margin is small. Over five other seeds the settled
-rate ranges from 0.935 to 0.985, and the hysteresis was chosen on four of
-the six seeds. SRTR misses it by far.
+The target is 0.95. With ideal sampling, dual-reader mode meets it, but the
+margin is small. SRTR misses it by far, and even written bits as decisions
+would not meet it.
 
 The lanes in this study are the plant sampled at the ideal instants and
 quantized by the ADC, except with ``--front-end``, where every step is a
 sector of its own through the fixed-point front end of the model (timing
-recovery and ingress loops included, no frequency offset) and the table is
-calibrated the same way. With the front end in the loop the ratio spans
-about 4,900 to 7,400 over the bank range instead of 4,500 to 7,600, so a bin
-is about a fifth narrower, the spread of an eight-window ratio is about a
-fifth larger, and the settled rate falls to 0.58. Designing the decision filters and
-weights on the front end's lanes as well gives the same 0.58. The erasure
-rule is not applied in the study.
+recovery and ingress loops included, no frequency offset), its lanes are
+placed in the stream at the step's columns, and the thresholds are
+calibrated on such lanes. The erasure rule is not applied in the study.
 
-On the RTL the same target is measured by the ``offset_track`` test at the
-top level, with the testbench's plant at 18 dB, 15 steps of 4,096 columns to
-a dual-reader sector and ``bank_init`` 0 at every sector start. The bins of
-every window are the RTL's own, and they match the model.
+The front end costs dual-reader mode half its settled steps. We fitted each
+lane on the written bits of the four tracks around it (five columns each)
+at 0 nm and 2.5 nm. On the front end's lanes the residual is about 9.9 ADC
+steps rms against 7.6 with ideal sampling, so the noise power is about 1.6
+times as large. At 40 dB the two are 8.4 and 4.7, so the front end adds
+about 7 steps rms of its own that does not fall with the noise. Most of it
+is baseline wander. The baseline loop of the testbench's settings (shift 6)
+slices on a fixed level, and the spread of the data levels then moves the
+baseline. With the loop off the residual falls to 8.2 at 18 dB and 6.1 at
+40 dB, and the ``--front-end`` study settles 0.615 of its steps (0.880
+within one bin at 2,048). The cubic interpolator also widens the along-track pulse,
+lowering the centre weight of a lane's own track from about 47.8 to 44.1 and
+raising its side weights from about 10.9 to 13.0. The slicer decisions are
+then wrong for 2.5% to 6.5% of bits against 0.7% to 2.8%, and the
+outer-track decisions fail more often too. Even with the written bits as
+decisions the ratio spans only 1.16 to 1.65 between 0 and 2.5 nm, against
+1.09 to 1.73 with ideal sampling. A bin is therefore narrower while the
+spread of a seven-window ratio is larger, and decision filters and weights
+designed on the front end's lanes do not help. The seven windows are all
+that fit after a step that falls anywhere in a window, so the statistic
+cannot be averaged for longer by the deadline. The lane quality of the
+front end has to improve before dual-reader mode can meet the target, and
+the thresholds must be calibrated with the front-end settings that the
+testbench uses.
+
+For comparison with single-sector estimation, ``--accuracy`` runs every
+step as a sector of its own from bin 0 and counts the sectors whose final
+bin is the bank nearest the truth:
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 22 24 24
+   :widths: 16 16 17 17 17 17
+
+   * - Mode
+     - Lanes
+     - Nearest, 18 dB
+     - Within one, 18 dB
+     - Nearest, 14 dB
+     - Within one, 14 dB
+   * - Dual
+     - Ideal
+     - 0.615
+     - 1.000
+     - 0.410
+     - 0.775
+   * - Dual
+     - Front end
+     - 0.345
+     - 0.795
+     - 0.165
+     - 0.520
+   * - SRTR
+     - Ideal
+     - 0.155
+     - 0.415
+     - 0.105
+     - 0.295
+   * - SRTR
+     - Front end
+     - 0.125
+     - 0.425
+     - 0.040
+     - 0.245
+
+The thresholds of each row are calibrated at the SNR of the row. The
+16 bins are 0.19 nm apart, so the nearest bank is a hard test, and within
+one bin is the closer match to a 0.25 nm grid of offset levels.
+
+On the RTL the same target is measured by the ``offset_track`` and
+``offset_track_srtr`` tests at the top level, with the testbench's plant at
+18 dB, 15 steps to a sector, ``bank_init`` 0 at every sector start and step
+columns drawn as in the study. The bins of every window are the RTL's own,
+and they match the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 20 20
 
    * - Run
+     - Seed
      - Steps
-     - Settled
-     - Target
-   * - ``make test-long`` (seed 28)
-     - 200
-     - 0.560
-     - 0.95
-   * - ``make test`` (seed 27)
+     - Dual settled
+     - SRTR settled
+   * - ``make test``
+     - 27, 63
      - 30
-     - 0.667
-     - 0.95
+     - 0.567
+     - 0.067
+   * - ``make test-long``
+     - 28, 64
+     - 200
+     - 0.435
+     - 0.020
 
-Dual-reader mode misses the target on the RTL for the reason the
-``--front-end`` study shows. The narrower ratio range comes from the
-recovered sampling instants, and the noise of an eight-window sum then
-spans more than a bin.
+Both modes miss the target on the RTL, dual-reader mode for the front end's
+lane quality described above and SRTR mode for the small energy contrast.
