@@ -458,7 +458,8 @@ def float_frontend(afe, cfg, mode, length, fixed=()):
 
     fixed names stages of FE_STAGES that run bit-exact instead. With all
     three the result matches model.frontend_sector. Returns the lane columns
-    -8 .. L-1, their erasure flags and whether the mark was found.
+    -8 .. L-1, their erasure flags, whether the mark was found and the
+    position of every recovered instant in ADC samples.
     """
     mode = model.norm_mode(mode)
     srtr = mode == MODE_SRTR
@@ -478,6 +479,7 @@ def float_frontend(afe, cfg, mode, length, fixed=()):
     f = [[], []]
     bits = []
     clock_of = []
+    positions = []
     errors = {}
     frozen_at = {}
     phase = 0 if exact_loop else 0.0
@@ -547,6 +549,7 @@ def float_frontend(afe, cfg, mode, length, fixed=()):
             f[1].append(f1)
             bits.append(1 if y0 >= 0 else 0)
             clock_of.append(q)
+            positions.append(n + (frac / 256 if exact_loop else frac))
             if k > 0:
                 total += model.mm_error(y, k, dual, gated)
             frozen |= f0 or (dual and f1)
@@ -584,7 +587,8 @@ def float_frontend(afe, cfg, mode, length, fixed=()):
             if k >= 0:
                 lanes[lane, i] = y[reader][k]
                 erase[i] |= f[reader][k]
-    return {"sync_found": True, "ks": ks, "length": length, "x0": lanes[0], "x1": lanes[1], "erase": erase}
+    return {"sync_found": True, "ks": ks, "length": length, "x0": lanes[0], "x1": lanes[1], "erase": erase,
+            "positions": np.array(positions)}
 
 
 # Fixed-point loss
