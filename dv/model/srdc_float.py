@@ -499,8 +499,7 @@ def float_frontend(afe, cfg, mode, length, fixed=()):
         acq = late < cfg["acq_len"]
         hold = late < cfg["acq_len"] // 2
         gear = 0 if late < 8 * cfg["acq_len"] else 1 if late < 32 * cfg["acq_len"] else 2
-        kp = cfg["acq_kp_shift"] if acq else min(15, cfg["trk_kp_shift"] + gear)
-        ki = cfg["acq_ki_shift"] if acq else min(15, cfg["trk_ki_shift"] + 2 * gear)
+        kp, ki = model.loop_shifts(cfg, mode, acq, gear)
         if exact_loop:
             step = cfg["nco_step"] + (integ >> 8) + ((err << 14) >> kp)
             step = min(model.PHASE_WRAP - 1, max(model.PHASE_ONE, step))

@@ -760,6 +760,17 @@ def sync_word(bits, k, srtr):
     return word
 
 
+def loop_shifts(cfg, mode, acq, gear):
+    """Proportional and integral shifts of the timing loop."""
+    if acq:
+        return cfg["acq_kp_shift"], cfg["acq_ki_shift"]
+    # The conventional detector is weaker on data, so its tracking gains are twice as wide
+    wide = 1 if mode == MODE_CONV else 0
+    kp = min(15, max(0, cfg["trk_kp_shift"] + gear - wide))
+    ki = min(15, max(0, cfg["trk_ki_shift"] + 2 * gear - wide))
+    return kp, ki
+
+
 def carry_integ(fe, next_run):
     """Loop integrator that a run starting in sector clock next_run (of the
     sector fe) takes over and whether it was learned at the run's nco_step,
@@ -843,8 +854,7 @@ def frontend_sector(afe, cfg, mode, length, qv=0, qa=None, integ0=0, carried=Fal
         acq = since < cfg["acq_len"]
         hold = since < cfg["acq_len"] // 2
         gear = 0 if since < 8 * cfg["acq_len"] else 1 if since < 32 * cfg["acq_len"] else 2
-        kp = cfg["acq_kp_shift"] if acq else min(15, cfg["trk_kp_shift"] + gear)
-        ki = cfg["acq_ki_shift"] if acq else min(15, cfg["trk_ki_shift"] + 2 * gear)
+        kp, ki = loop_shifts(cfg, mode, acq, gear)
         # The NCO runs at nco_step alone until the first error arrives, also with a carried integrator
         prop = (err << 14) >> kp
         step = cfg["nco_step"] + ((integ >> 8) if late >= qv else 0) + prop
