@@ -32,20 +32,20 @@ KNOWN_ISSUES = {
                     "study with the front end in the loop settles only 58% of its steps. Windows, "
                     "bins and banks match the model.",
 }
-# The conventional-mode timing loop loses lock at 0.1% frequency offset, in the float model too
-for seed, column in ((31, "1,024"), (36, "25,600")):
-    KNOWN_ISSUES[f"lock_hold {seed}"] = (
-        f"conventional-mode timing loop loses lock at 0.1% frequency offset (half the bits of the "
-        f"block at column {column} are wrong). The output matches the model and the float model "
-        f"loses lock as well, so the loop design is at fault")
+# The first conventional sector of a read can still slip at 0.1% frequency offset, in the model too
+KNOWN_ISSUES["lock_hold 31"] = (
+    "conventional-mode timing loop slips three bits between columns 300 and 2,000 (the block at "
+    "column 1,024 has half its bits wrong). On data the phase drifts to about half a bit from lock, "
+    "where the detector has no slope, before the integrator has learned the offset. The output "
+    "matches the model, so the loop design is at fault")
+KNOWN_ISSUES["lock_hold 36"] = (
+    "conventional-mode timing loop wanders to 0.4 bit from lock around column 1,500 before the "
+    "integrator has learned the offset, so the sector has 1,508 bit errors against the limit of "
+    "1,492. The output matches the model, so the loop design is at fault")
 KNOWN_ISSUES["lms 29"] = (
     "with LMS off by DET.LMS_EN the conventional sector (tag 258) decodes 211 bit errors in 4,080 "
     "bits, 5.2% against the testbench's 5% limit for conventional sectors. The output matches "
     "the model, which keeps the table coefficients, so the register enable works")
-KNOWN_ISSUES["asperity_relock_all 25"] = (
-    "conventional-mode timing loop loses lock at 0.1% frequency offset before the asperities "
-    "(errors reach one half of the bits from about column 700), so relock cannot be judged")
-
 # Status bits that a cut packet may add to what the model expects: TRUNCATED, OVERFLOW, FLUSHED,
 # NO_SLOT and ABANDONED, which depend on backpressure and pipeline timing the model does not see
 ST_TRUNCATED = 1 << 2

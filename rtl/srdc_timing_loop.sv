@@ -180,14 +180,13 @@ module srdc_timing_loop
   assign gear1_next = idx_next >= (RunW'(cfg_i.acq_len) << Gear1Shift);
   assign gear2_next = idx_next >= (RunW'(cfg_i.acq_len) << Gear2Shift);
 
-  // The conventional detector has the least gain on data, so its tracking shifts are one smaller
+  // The conventional detector has the least gain on data, so its integral shift is one smaller
   always_comb begin
-    logic [4:0] kp_sum, ki_sum, kp_wide, ki_wide;
+    logic [4:0] kp_sum, ki_sum, ki_wide;
     kp_sum  = 5'(cfg_i.trk_kp_shift) + 5'(gear1_next) + 5'(gear2_next);
     ki_sum  = 5'(cfg_i.trk_ki_shift) + (5'(gear1_next) << 1) + (5'(gear2_next) << 1);
-    kp_wide = (conv_i && kp_sum != '0) ? kp_sum - 5'd1 : kp_sum;
     ki_wide = (conv_i && ki_sum != '0) ? ki_sum - 5'd1 : ki_sum;
-    trk_kp  = kp_wide[4] ? 4'd15 : kp_wide[3:0];
+    trk_kp  = kp_sum[4] ? 4'd15 : kp_sum[3:0];
     trk_ki  = ki_wide[4] ? 4'd15 : ki_wide[3:0];
   end
 

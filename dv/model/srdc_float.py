@@ -496,10 +496,8 @@ def float_frontend(afe, cfg, mode, length, fixed=()):
         # Loop filter
         late = q - model.LOOP_DELAY
         err = errors[late] if late >= 0 and not frozen_at[late] else 0
-        acq = late < cfg["acq_len"]
         hold = late < cfg["acq_len"] // 2
-        gear = 0 if late < 8 * cfg["acq_len"] else 1 if late < 32 * cfg["acq_len"] else 2
-        kp, ki = model.loop_shifts(cfg, mode, acq, gear)
+        kp, ki = model.loop_shifts(cfg, mode, late)
         if exact_loop:
             step = cfg["nco_step"] + (integ >> 8) + ((err << 14) >> kp)
             step = min(model.PHASE_WRAP - 1, max(model.PHASE_ONE, step))

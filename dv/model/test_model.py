@@ -625,8 +625,7 @@ def test_integrator_runs_from_the_start_when_acquisition_is_one_clock():
     assert out["steps"][q] == loop_step(cfg, out, q, 0, 8)
     integ = (out["errors"][0] << 16) >> 6
     assert integ != 0
-    # Conventional tracking shifts are one smaller
-    assert out["steps"][q + 1] == loop_step(cfg, out, q + 1, integ, 9)
+    assert out["steps"][q + 1] == loop_step(cfg, out, q + 1, integ, 10)
 
 
 @pytest.mark.parametrize("mode", [0, 2])
@@ -644,21 +643,23 @@ def test_tracking_gears_narrow_the_loop(mode):
         since = q - model.LOOP_DELAY
         kp, ki = (8, 6) if since < 2 else (9, 8) if since < 16 else (10, 10) if since < 64 else (11, 12)
         if since >= 2:
-            kp, ki = kp - wide, ki - wide
+            ki -= wide
         assert out["steps"][q] == loop_step(cfg, out, q, integ, kp)
         if since >= 1 and not out["frozen"][since]:
             integ += (out["errors"][since] << 16) >> ki
 
 
-def test_conventional_tracking_shifts_saturate():
+def test_conventional_integral_shift_saturates():
     low = dict(model.FE_RESET, trk_kp_shift=0, trk_ki_shift=1)
-    assert model.loop_shifts(low, model.MODE_CONV, False, 0) == (0, 0)
-    assert model.loop_shifts(low, model.MODE_CONV, False, 2) == (1, 4)
-    assert model.loop_shifts(low, model.MODE_SRTR, False, 0) == (0, 1)
+    # acq_len 96 puts the gears at 768 and 3072
+    assert model.loop_shifts(low, model.MODE_CONV, 96) == (0, 0)
+    assert model.loop_shifts(low, model.MODE_CONV, 768) == (1, 2)
+    assert model.loop_shifts(low, model.MODE_CONV, 3072) == (2, 4)
+    assert model.loop_shifts(low, model.MODE_SRTR, 767) == (0, 1)
     high = dict(model.FE_RESET, trk_kp_shift=15, trk_ki_shift=15)
-    assert model.loop_shifts(high, model.MODE_CONV, False, 0) == (14, 14)
-    assert model.loop_shifts(high, model.MODE_CONV, False, 2) == (15, 15)
-    assert model.loop_shifts(high, model.MODE_CONV, True, 2) == (7, 7)
+    assert model.loop_shifts(high, model.MODE_CONV, 96) == (15, 14)
+    assert model.loop_shifts(high, model.MODE_CONV, 3072) == (15, 15)
+    assert model.loop_shifts(high, model.MODE_CONV, 95) == (7, 7)
 
 
 def test_dual_detector_takes_a_quarter_of_the_other_reader():
