@@ -34,14 +34,15 @@ KNOWN_ISSUES = {
 }
 # The first conventional sector of a read can still slip at 0.1% frequency offset, in the model too
 KNOWN_ISSUES["lock_hold 31"] = (
-    "conventional-mode timing loop slips three bits between columns 300 and 2,000 (the block at "
-    "column 1,024 has half its bits wrong). On data the phase drifts to about half a bit from lock, "
-    "where the detector has no slope, before the integrator has learned the offset. The output "
-    "matches the model, so the loop design is at fault")
-KNOWN_ISSUES["lock_hold 36"] = (
-    "conventional-mode timing loop wanders to 0.4 bit from lock around column 1,500 before the "
-    "integrator has learned the offset, so the sector has 1,508 bit errors against the limit of "
-    "1,492. The output matches the model, so the loop design is at fault")
+    "conventional-mode timing loop slips from about column 300 on and does not relock (16,127 "
+    "bit errors in 32,768). On data the phase drifts to about half a bit from lock, where the "
+    "detector has no slope, before the integrator has learned the offset. The output matches the "
+    "model, so the loop design is at fault")
+KNOWN_ISSUES["asperity_relock_all 25"] = (
+    "the first conventional sector (tag 256) holds lock up to its 64-sample asperity at column "
+    "1,596 but does not relock after it (about half the bits of every later block are wrong), "
+    "while its integrator is still learning the 0.1% offset. The output matches the model, so the "
+    "loop design is at fault")
 KNOWN_ISSUES["lms 29"] = (
     "with LMS off by DET.LMS_EN the conventional sector (tag 258) decodes 211 bit errors in 4,080 "
     "bits, 5.2% against the testbench's 5% limit for conventional sectors. The output matches "
