@@ -133,6 +133,18 @@ processed with the new sector's mode and gains. A reset, an abort or a
 descriptor with ``last`` clears it, since the next read may be on another
 track.
 
+The first sector of a read still learns the offset from zero. In
+conventional mode the integral shift is one smaller in every tracking gear,
+so the integrator learns twice as fast there. We tried doubling the
+proportional gain as well. That relocks faster after an asperity, but its
+extra jitter pushed the short conventional sector of ``mode_change`` over
+its bit-error limit (88 errors in 1,483 bits instead of 69), so the
+proportional gain stays as programmed. A conventional sector whose phase
+drifts to about half a bit from lock on data, before the integrator has
+learned the offset, can still slip (``lock_hold`` seed 31). The decrement
+sits on the integral shift sum, which is worked out one clock ahead with
+the other shifts, so it adds nothing to the error clock.
+
 A run hands its own integrator on only after it has reached the first
 narrow gear (8 times ``acq_len`` clocks of errors). Before that the wide
 tracking gains leave the integrator noisy. In back-to-back dual-reader

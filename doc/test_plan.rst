@@ -292,7 +292,7 @@ the mark is found and the recovered phase never crosses half a bit against
 the written grid after the mark. ``--float`` runs the float front end,
 ``--snr`` changes the SNR and ``--carried`` starts from a learned integrator.
 All 48 sectors hold lock with the bit-exact front end, and all 16
-conventional sectors also hold at 24 dB.
+conventional sectors also hold at 24 dB and with the float front end.
 
 Fixed-point loss
 ----------------
