@@ -136,7 +136,6 @@ module srdc_timing_loop
   end
 
   always_ff @(posedge clk_i) begin
-    term_q  <= term_d;
     term1_q <= term1_d;
   end
 
@@ -149,15 +148,12 @@ module srdc_timing_loop
   logic signed [IntegW+1:0] integ_shifted, integ_step;
 
   logic signed [ErrW:0] term_total;
-  logic [SamplesPerClk-1:0] drop_q;
 
   // Both readers' terms are halved together, so the error keeps the scale of one reader
   always_comb begin
     term_total = '0;
     for (int j = 0; j < SamplesPerClk; j++) begin
-      if (!drop_q[j]) begin
-        term_total += (ErrW + 1)'(term_q[j]);
-      end
+      term_total += (ErrW + 1)'(term_q[j]);
       term_total += (ErrW + 1)'(term1_q[j]);
     end
   end
@@ -212,9 +208,12 @@ module srdc_timing_loop
   // In conventional mode the terms of samples near zero carry most of the detector noise,
   // because their slicer decisions are often wrong. Once acquisition is over we drop every
   // term with a sample below half the slicer level. The preamble is acquired without this
-  // gate, because near the wrong phase it would drop the terms that pull the loop in.
+  // gate, because near the wrong phase it would drop the terms that pull the loop in. The
+  // terms are cleared as they are registered, which keeps the mask out of the error clock.
   always_ff @(posedge clk_i) begin
-    drop_q <= (conv_i && !acq_next) ? weak_d : '0;
+    for (int j = 0; j < SamplesPerClk; j++) begin
+      term_q[j] <= (conv_i && !acq_next && weak_d[j]) ? '0 : term_d[j];
+    end
   end
 
   assign prop_term = (SumW'(err_use) <<< PropScale) >>> kp_shift_q;
