@@ -9,7 +9,7 @@ LINT_BUILDS := rtl/srdc.f:srdc_top rtl/srdc_engine.f:srdc_engine rtl/srdc_sova.f
 	rtl/srdc_eq2d.f:srdc_eq2d rtl/srdc_detector.f:srdc_detector rtl/srdc_frontend.f:srdc_frontend \
 	rtl/srdc_seqregs.f:srdc_sequencer rtl/srdc_seqregs.f:srdc_regs
 
-.PHONY: all lint test elab mutants formal coverage fxloss offset-study lms-study slip-study synth \
+.PHONY: all lint test elab mutants formal coverage fxloss offset-study lms-study slip-study synth pnr \
 	test-model test-engine test-sova test-eq test-detector test-seqregs test-timing test-top test-long clean
 
 all: lint test elab
@@ -75,6 +75,29 @@ synth:
 	mkdir -p build/synth
 	$(SYNTH_FLOW) synth
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl
+
+# Layout of each block that fits in memory, one at a time, outside CI. Each
+# entry is file list, top and the last stage (route, or cts where the block
+# is too large to route here).
+PNR_BLOCKS ?= srdc_sova.f:srdc_sova:route
+PNR_FLOW = env TERM=xterm $(MAKE) -C build/pnr -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=3
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	mkdir -p build/pnr
+	status=0; \
+	for block in $(PNR_BLOCKS); do \
+	  list=$${block%%:*}; rest=$${block#*:}; top=$${rest%%:*}; stage=$${rest##*:}; \
+	  target=$$( [ $$stage = route ] && echo finish || echo cts ); \
+	  flow="$(PNR_FLOW) SRDC_FILELIST=$$list SRDC_TOP=$$top"; \
+	  $$flow $$target || status=1; \
+	  $$flow run SRDC_STAGE=$$stage RUN_SCRIPT=$(CURDIR)/syn/pnr_timing.tcl || status=1; \
+	done; \
+	$(PYTHON) syn/pnr_report.py build/pnr/reports/asap7 \
+	  $(foreach block,$(PNR_BLOCKS),$(word 2,$(subst :, ,$(block))):$(word 3,$(subst :, ,$(block)))) \
+	  || status=1; \
+	exit $$status
 
 fxloss:
 	$(PYTHON) dv/model/srdc_float.py

@@ -96,6 +96,75 @@ the table says otherwise.
 While ``rst_ni`` is low, ``desc_ready_o``, ``m_axis_tvalid_o``, ``pready_o``
 and ``irq_o`` are low, so no port accepts or offers a transfer.
 
+Port timing
+~~~~~~~~~~~
+
+The block gets the part of the 1,667 ps clock that the logic outside does
+not use. An input delay is the time after the rising edge of ``clk_i`` at
+which the input settles (max) or may first change (min). An output delay is
+the time the receiver needs before the next edge (max), and a negative min
+is the time the output must hold after the edge for the receiver. Every
+group below assumes the logic on the other side is clocked by ``clk_i`` and
+placed next to the block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Ports
+     - Input max
+     - Input min
+     - Output max
+     - Output min
+   * - Reset
+     - ``rst_ni``
+     - 400 ps
+     - 60 ps
+     -
+     -
+   * - AFE
+     - ``afe_r0_i``, ``afe_r1_i``
+     - 300 ps
+     - 60 ps
+     -
+     -
+   * - Controller
+     - ``read_gate_i``, ``desc_valid_i``, ``desc_i``, ``desc_ready_o``
+     - 500 ps
+     - 60 ps
+     - 500 ps
+     - -50 ps
+   * - AXI4-Stream
+     - ``m_axis_*``
+     - 600 ps
+     - 60 ps
+     - 600 ps
+     - -50 ps
+   * - APB4
+     - ``p*_i``, ``prdata_o``, ``pready_o``, ``pslverr_o``
+     - 600 ps
+     - 60 ps
+     - 600 ps
+     - -50 ps
+   * - Interrupt
+     - ``irq_o``
+     -
+     -
+     - 800 ps
+     - -50 ps
+
+The AFE samples come from the converter's retiming flops, so they get the
+shortest delay. APB4 and AXI4-Stream allow for the bridge's address decode
+and the decoder's ready logic. The interrupt goes to an interrupt controller
+that registers it at once.
+
+``rst_ni`` may fall at any time, and every flop is then reset without a
+clock. It must rise synchronously to ``clk_i``, from the SoC's reset
+synchronizer in this clock domain, inside the reset budget above. The block
+has no synchronizer of its own. Inside the block the reset is a buffered
+tree to every flop, and its recovery and removal times are checked at both
+corners after layout like any other path.
+
 Media format and modes
 ----------------------
 

@@ -1,19 +1,56 @@
-# Suevite-RDC timing constraints, one 600 MHz clock (ASAP7 units are ps)
+# Suevite-RDC timing constraints for synthesis and layout (ASAP7 units are ps)
 
 set clock_period 1667
-set input_delay_max 500
-set input_delay_min 50
-set output_delay_max 500
-set output_delay_min 50
-
 create_clock -name clk_i -period $clock_period [get_ports clk_i]
 
-set_input_delay -max $input_delay_max -clock clk_i [all_inputs -no_clocks]
-set_input_delay -min $input_delay_min -clock clk_i [all_inputs -no_clocks]
-set_output_delay -max $output_delay_max -clock clk_i [all_outputs]
-set_output_delay -min $output_delay_min -clock clk_i [all_outputs]
+# Port budgets of the specification, one line per group:
+# name, port patterns, input max and min, output max and min
+set port_budgets {
+  reset      {rst_ni}                                        400 60 {} {}
+  afe        {afe_r0_i* afe_r1_i*}                           300 60 {} {}
+  controller {read_gate_i desc_valid_i desc_i* desc_ready_o} 500 60 500 -50
+  axis       {m_axis_*}                                      600 60 600 -50
+  apb        {psel_i penable_i pwrite_i paddr_i* pwdata_i* pstrb_i* pprot_i*
+              prdata_o* pready_o pslverr_o}                  600 60 600 -50
+  interrupt  {irq_o}                                         {} {} 800 -50
+}
 
-# Before placement rst_ni has one driver for every flop, so reset is left out
-# of timing. Recovery and removal need the buffered tree and are checked after
-# placement without this line.
-set_false_path -from [get_ports rst_ni]
+# A unit laid out alone has ports inside the design. We leave 500 ps outside
+# each of them, which also leaves room for the grant feedthroughs.
+set internal_budget {500 60 500 -50}
+
+array set claimed {}
+foreach {group patterns input_max input_min output_max output_min} $port_budgets {
+  foreach port [get_ports -quiet $patterns] {
+    set claimed([get_full_name $port]) 1
+  }
+  set inputs [get_ports -quiet -filter "direction == input" $patterns]
+  set outputs [get_ports -quiet -filter "direction == output" $patterns]
+  if { [llength $inputs] > 0 } {
+    set_input_delay -max $input_max -clock clk_i $inputs
+    set_input_delay -min $input_min -clock clk_i $inputs
+  }
+  if { [llength $outputs] > 0 } {
+    set_output_delay -max $output_max -clock clk_i $outputs
+    set_output_delay -min $output_min -clock clk_i $outputs
+  }
+}
+
+# Ports of a unit
+lassign $internal_budget input_max input_min output_max output_min
+foreach port [all_inputs -no_clocks] {
+  if { ![info exists claimed([get_full_name $port])] } {
+    set_input_delay -max $input_max -clock clk_i $port
+    set_input_delay -min $input_min -clock clk_i $port
+  }
+}
+foreach port [all_outputs] {
+  if { ![info exists claimed([get_full_name $port])] } {
+    set_output_delay -max $output_max -clock clk_i $port
+    set_output_delay -min $output_min -clock clk_i $port
+  }
+}
+
+# Drive and load at every port
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load 2.0 [all_outputs]

@@ -12,6 +12,11 @@ if { [info exists ::env(SRDC_PATHS)] } {
 # The netlist is timed as Yosys left it, with ideal wires and ABC's buffer
 # chains on high-fanout nets. The resizer cannot build trees before placement.
 
+# Here rst_ni still drives every flop from one net, so we leave reset out of
+# timing. Layout buffers the reset tree and checks recovery and removal
+# with the same constraints and no such exception.
+set_false_path -from [get_ports rst_ni]
+
 # Summary
 set out [open $report_file w]
 puts $out "Corner WC, clock clk_i period [get_property [get_clocks clk_i] period] ps"

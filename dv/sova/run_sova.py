@@ -2,6 +2,7 @@
 """Build the srdc_sova testbench, run every case and check it against the model."""
 
 import argparse
+import glob
 import json
 import os
 import subprocess
@@ -22,9 +23,12 @@ def main():
                         "with --coverage)")
     parser.add_argument("--seed", type=int, default=2026)
     parser.add_argument("--coverage", action="store_true", help="build with line and cover-point coverage")
+    parser.add_argument("--macros", action="store_true",
+                        help="build the RAM wrappers from the ASAP7 macro models of syn/, as synthesis does")
     args = parser.parse_args()
     if not args.build:
-        args.build = os.path.join(ROOT, "build", "coverage" if args.coverage else "", "sova")
+        args.build = os.path.join(ROOT, "build", "coverage" if args.coverage else "",
+                                  "sova_macros" if args.macros else "sova")
     cases = os.path.join(args.build, "cases")
     obj = os.path.join(args.build, "obj")
 
@@ -42,6 +46,13 @@ def main():
         "--Mdir", obj, "-o", "tb_srdc_sova", "-j", "2",
         *sources, os.path.join(HERE, "tb_srdc_sova.sv"),
     ]
+    if args.macros:
+        models = sorted(glob.glob(os.path.join(ROOT, "syn", "fake*.sv")))
+        if not models:
+            print("no macro models in syn/")
+            return 1
+        build[-1:-1] = models
+        build.append("-DSRDC_ASAP7_MACROS")
     if args.coverage:
         build[1:1] = ["--coverage-line", "--coverage-user", "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0"]
     if run(build, stdout=subprocess.DEVNULL) != 0:
