@@ -25,10 +25,12 @@ def main():
     parser.add_argument("--coverage", action="store_true", help="build with line and cover-point coverage")
     parser.add_argument("--macros", action="store_true",
                         help="build the RAM wrappers from the ASAP7 macro models of syn/, as synthesis does")
+    parser.add_argument("--netlist", help="run a synthesized srdc_sova netlist with the ASAP7 cell models "
+                        "of FLOW_HOME instead of the RTL")
     args = parser.parse_args()
     if not args.build:
-        args.build = os.path.join(ROOT, "build", "coverage" if args.coverage else "",
-                                  "sova_macros" if args.macros else "sova")
+        name = "sova_netlist" if args.netlist else "sova_macros" if args.macros else "sova"
+        args.build = os.path.join(ROOT, "build", "coverage" if args.coverage else "", name)
     cases = os.path.join(args.build, "cases")
     obj = os.path.join(args.build, "obj")
 
@@ -46,13 +48,25 @@ def main():
         "--Mdir", obj, "-o", "tb_srdc_sova", "-j", "2",
         *sources, os.path.join(HERE, "tb_srdc_sova.sv"),
     ]
-    if args.macros:
+    if args.macros or args.netlist:
         models = sorted(glob.glob(os.path.join(ROOT, "syn", "fake*.sv")))
         if not models:
             print("no macro models in syn/")
             return 1
         build[-1:-1] = models
         build.append("-DSRDC_ASAP7_MACROS")
+    if args.netlist:
+        # The netlist replaces every RTL file but the package the testbench imports
+        flow = os.environ.get("FLOW_HOME", "")
+        cells = os.path.join(flow, "platforms", "asap7", "verilog", "stdcell")
+        cell_models = sorted(glob.glob(os.path.join(cells, "*RVT*.v"))) + [os.path.join(cells, "empty.v")]
+        for path in [args.netlist, *cell_models]:
+            if not os.path.isfile(path):
+                print(f"{path} is missing")
+                return 1
+        rtl = set(sources[1:])
+        build = [item for item in build if item not in rtl]
+        build[-1:-1] = [args.netlist, *cell_models]
     if args.coverage:
         build[1:1] = ["--coverage-line", "--coverage-user", "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0"]
     if run(build, stdout=subprocess.DEVNULL) != 0:
