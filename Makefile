@@ -68,7 +68,7 @@ coverage:
 
 # Synthesis and pre-placement timing on ASAP7, outside CI
 SYNTH_FLOW = TERM=xterm $(MAKE) -C build/synth -f $(FLOW_HOME)/Makefile \
-	DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=3
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(PNR_CORES)
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
@@ -80,8 +80,9 @@ synth:
 # entry is file list, top and the last stage (route, or cts where the block
 # is too large to route here).
 PNR_BLOCKS ?= srdc_sova.f:srdc_sova:route
+PNR_CORES ?= 3
 PNR_FLOW = env TERM=xterm $(MAKE) -C build/pnr -f $(FLOW_HOME)/Makefile \
-	DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=3
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(PNR_CORES)
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }

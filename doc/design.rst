@@ -390,10 +390,94 @@ now selected one clock ahead from registers, and the front end synthesized
 alone (``make synth SRDC_FILELIST=srdc_frontend.f SRDC_TOP=srdc_frontend``)
 then meets 600 MHz with 14.8 ps to spare, at 75,600 cells. Its worst paths
 now run from the error terms through the term sum and the shifts, so the
-eight-term sum is the stage to split if placement eats the margin. In the
-whole-design run the ACS loop kept 111.7 ps and the stage from a decision to
-the next step's candidates 600.2 ps. The estimator alone keeps 145.7 ps at
-31,000 cells and the LMS alone 203 ps at 43,000 cells.
+eight-term sum is the stage to split if placement eats the margin.
 
-An engine and the FIR are each far past the 60,000 cells that route in this
-machine's memory, so layout will need reduced sizes or a smaller engine.
+Units alone
+~~~~~~~~~~~
+
+Each unit below was synthesized and timed alone with ``make synth
+SRDC_FILELIST=<list> SRDC_TOP=<unit>``, with the port budgets of the interface
+specification and 500 ps outside each port of a unit. Every unit meets
+600 MHz at the slow corner before placement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (file list)
+     - Cells
+     - Worst slack
+     - Worst path
+   * - ``srdc_engine`` (``srdc_engine.f``)
+     - 186,400
+     - 17.4 ps
+     - ACS step-0 flag to the decisions and path metrics
+   * - ``srdc_frontend`` (``srdc_frontend.f``)
+     - 75,600
+     - 14.8 ps
+     - Timing loop error terms to ``integ_step_q``
+   * - ``srdc_ingress`` (``srdc_frontend.f``)
+     - 8,300
+     - 39.1 ps
+     - Configuration port to the baseline loop
+   * - ``srdc_sova`` (``srdc_sova.f``)
+     - 15,600
+     - 580.2 ps
+     - Traceback state to the reliability minimum
+   * - ``srdc_eq_lms`` (``srdc_eq2d.f``)
+     - 43,000
+     - 214.6 ps
+     - Segment header port to the working coefficients
+   * - ``srdc_offset_est`` (``srdc_offset_est.f``)
+     - 30,600
+     - 170.8 ps
+     - Segment tail flag to the decision sums
+   * - ``srdc_sequencer`` (``srdc_seqregs.f``)
+     - 25,900
+     - 445.6 ps
+     - Active bank input to ``copy_busy_o``
+   * - ``srdc_regs`` (``srdc_seqregs.f``)
+     - 41,700
+     - 273.1 ps
+     - APB4 address to the threshold table read
+   * - ``srdc_out_fifo`` (``srdc_detector.f``)
+     - 2,600
+     - 692.3 ps
+     - ``m_axis_tready_i`` to the output register
+   * - ``srdc_reassembly`` (``srdc_detector.f``)
+     - 1,200
+     - 265.6 ps
+     - Status record input to the buffer read enable
+
+The engine runs a column through ten registers. The branch metrics take
+three (the errors against the 32 labels of each track, the products with
+the predictor taps and the lag-one subtraction), the candidate stage one
+(the lag-two subtraction and the saturated square), and the ACS one, which
+is the only loop. The best state and the metric differences follow, and
+three more registers line the row up with its best state. The ACS loop
+itself keeps 76.6 ps and the stage from a decision to the next candidates
+604.5 ps. The worst engine path is not the loop but the step-0 flag of the
+ACS stage, which Yosys drives through a chain of 15 buffers to every path
+metric and decision register (835 ps of the 1,612 ps). The resizer replaces
+that chain by a tree in placement. If the engine still misses after
+placement, the flag should be registered once per state group.
+
+Layout
+------
+
+``make pnr`` takes each block of ``PNR_BLOCKS`` (file list, top and last
+stage) through the stock OpenROAD flow on ASAP7, one block at a time, from
+``syn/config.mk`` and ``syn/constraint.sdc``. Synthesis and layout share
+the SDC. The pre-placement timing script adds one exception, a false path
+from ``rst_ni``, because reset is still one unbuffered net there. Layout
+keeps reset in timing and checks recovery and removal on the buffered reset
+tree. After the last stage ``syn/pnr_timing.tcl`` times the block at both
+corners, with the extracted parasitics after routing or placement estimates
+after CTS, and ``syn/pnr_report.py`` prints slack, area, utilization,
+cells, router DRC violations and power per block. The script fails on a
+missing report or line and also when a block misses a figure.
+
+About 60,000 cells route in the 24 GB of our build machines, so the whole
+top is never laid out in one piece. An engine cannot be brought under that
+by cutting it at its registers, because its ACS alone is 107,000 cells and
+its loop closes in one clock. The FIR and the front end are past the limit
+as well. The units that fit are laid out alone, smallest first.
