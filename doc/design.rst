@@ -415,6 +415,10 @@ specification and 500 ps outside each port of a unit. Every unit meets
      - 75,600
      - 14.8 ps
      - Timing loop error terms to ``integ_step_q``
+   * - ``srdc_eq_fir`` (``srdc_eq2d.f``)
+     - 138,900
+     - 18.3 ps
+     - Coefficient port to the tap products
    * - ``srdc_ingress`` (``srdc_frontend.f``)
      - 8,300
      - 39.1 ps
