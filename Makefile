@@ -78,8 +78,12 @@ synth:
 
 # Layout of each block that fits in memory, one at a time, outside CI. Each
 # entry is file list, top and the last stage (route, or cts where the block
-# is too large to route here).
-PNR_BLOCKS ?= srdc_sova.f:srdc_sova:route
+# is too large to route here). An engine, the FIR and the front end are past
+# what routes in 24 GB and are not listed.
+PNR_BLOCKS ?= srdc_frontend.f:srdc_ingress:route srdc_detector.f:srdc_reassembly:route \
+	srdc_detector.f:srdc_out_fifo:route srdc_sova.f:srdc_sova:route \
+	srdc_seqregs.f:srdc_sequencer:route srdc_offset_est.f:srdc_offset_est:route \
+	srdc_seqregs.f:srdc_regs:route srdc_eq2d.f:srdc_eq_lms:route
 PNR_CORES ?= 3
 PNR_FLOW = env TERM=xterm $(MAKE) -C build/pnr -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(PNR_CORES)
