@@ -486,11 +486,10 @@ by cutting it at its registers, because its ACS alone is 107,000 cells and
 its loop closes in one clock. The FIR and the front end are past the limit
 as well. The units that fit are laid out alone, smallest first.
 
-The ingress (``make pnr PNR_BLOCKS=srdc_frontend.f:srdc_ingress:route``) has
-been taken through placement and CTS. After CTS, timed with placement
-parasitics and a propagated clock, it gives the figures below, with the
-reset tree buffered and no exception on ``rst_ni``. Its detailed routing
-had not converged when we stopped it, so it has no routed figures yet.
+The ingress (``make pnr PNR_BLOCKS=srdc_frontend.f:srdc_ingress:route``) goes
+through the whole flow. After routing it has every net routed and no router
+DRC violation, and timed with the extracted parasitics and the buffered
+reset tree it gives the figures below.
 
 .. list-table::
    :header-rows: 1
@@ -499,20 +498,21 @@ had not converged when we stopped it, so it has no routed figures yet.
      - Slow corner
      - Fast corner
    * - Worst setup slack
-     - 126.8 ps
-     - 687.9 ps
+     - 124.6 ps
+     - 684.8 ps
    * - Worst hold slack
-     - 0.7 ps
-     - 7.0 ps
+     - 16.7 ps
+     - 23.9 ps
    * - Power
-     - 6.2 mW
-     - 10.7 mW
+     - 6.1 mW
+     - 10.2 mW
 
-Reset recovery keeps 1,123.1 ps and removal 16.1 ps, the worst of both
-corners. It has 8,472 cells in 1,072 um2 (41.4% of a 2,590 um2 core). Its netlist
-after CTS leaves reset with ``mark_o`` known when started from X in Icarus
+Reset recovery keeps 1,102.3 ps and removal 18.4 ps, the worst of both
+corners. It has 8,472 cells in 1,072 um2 (41.4% of a 2,590 um2 core). Its routed
+netlist leaves reset with ``mark_o`` known when started from X in Icarus
 (``python3 dv/gl/run_reset_x.py srdc_ingress <netlist>``). The synthesized
 SOVA netlist passes all seven cases of its unit testbench against the model
 (``python3 dv/sova/run_sova.py --netlist <netlist>``) and leaves reset with
 its done and overrun flags known in Icarus. The SOVA testbench also passes
-with the RAM wrappers built from the macro models (``--macros``).
+with the RAM wrappers built from the macro models (``--macros``). The other
+units of ``PNR_BLOCKS`` have not been laid out yet.
