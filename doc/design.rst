@@ -514,5 +514,9 @@ netlist leaves reset with ``mark_o`` known when started from X in Icarus
 SOVA netlist passes all seven cases of its unit testbench against the model
 (``python3 dv/sova/run_sova.py --netlist <netlist>``) and leaves reset with
 its done and overrun flags known in Icarus. The SOVA testbench also passes
-with the RAM wrappers built from the macro models (``--macros``). The other
-units of ``PNR_BLOCKS`` have not been laid out yet.
+with the RAM wrappers built from the macro models (``--macros``). The reassembly
+(``make pnr PNR_BLOCKS=srdc_detector.f:srdc_reassembly:route``) also routes
+with no DRC violation, at 1,622 cells and 50.3% utilization, with 235.7 ps
+setup and 7.2 ps hold slack at the slow corner, 474.7 ps and 34.0 ps at the
+fast one, and 18.1 ps of reset removal. The other units of ``PNR_BLOCKS``
+have not been laid out yet.
