@@ -3,7 +3,11 @@ Design review
 
 The plan was reviewed before design work started, by reviewers who got only
 the requirements and the plan and worked concrete cases through it. A second
-set of cases was raised later against the same plan. Every case that held is
+set of cases was raised later against the same plan. The parts added after
+that (the loop frequency carried between sectors, the slip counter, the bound
+on sectors in flight, the cut on an elastic-buffer overflow, LMS, the
+estimator and the status kept on a datapath reset) had a third review by
+reading, together with a code review of the RTL. Every case that held is
 listed here with its fix and the test or run that covers it. A test named
 here runs in ``make test`` unless the row says otherwise. "Not built yet"
 means the part is not in the design yet, and the case is in the test plan.
@@ -156,3 +160,62 @@ means the part is not in the design yet, and the case is in the test plan.
      - Every block, partial ones included, takes a full 64-step slot, and a
        segment starts only at a slot boundary.
      - Soft output ``short`` and ``random_rows`` (partial last blocks followed at once by the next segment), engine ``back_to_back``, ``StartOnSlotBoundary`` assertion
+   * - R3-1
+     - A dual-reader ``bank_auto`` sector cut by the elastic buffer in
+       segment 1 still pushed bank entries for its lost segments. The next
+       sector's segment 1 waited behind them for ever, and six or more lost
+       segments overflowed the four-entry bank FIFO.
+     - Serious
+     - The buffer marks every beat it drops and the mark travels with the
+       beat to the estimator. Window ``w`` of a cut sector decides, reports
+       and pushes its entry only if data beat ``64w + 64`` was kept, so
+       entries match the segments the sector keeps. The equalizer also drops
+       any entry left for a sector when it closes it.
+     - Top level ``eq_cut_auto`` (hung on the RTL before the fix), equalizer
+       ``stale_entries``, estimator ``make test-offset``
+   * - R3-2
+     - During a long output stall a sector started unpaired behind the
+       closed descriptor port, and its extent followed the clock at which
+       its descriptor paired. The sectors after it were decoded from the
+       wrong positions under the wrong tags with clean status.
+     - Serious
+     - A descriptor pairs only up to a sync deadline fixed by the sync
+       window. A sector still unpaired then ends as ``DESC_LATE`` and ends
+       its read, whose remaining descriptors retire ``ABANDONED``. When 255
+       late sectors already owe a descriptor, pairing is given up
+       (``STATUS.PAIR_LOST``) until a datapath reset.
+     - Top level ``desc_stall`` (40 sectors, output held to sector 35, each
+       packet's decoded sector number checked against its tag), sequencer
+       ``deadline`` and ``pair_lost``, model unit tests of the deadline
+   * - R3-3
+     - A gate fall in the ``sec_end_i`` clock carried the old track's loop
+       frequency into the next read, which started up to 0.2% off.
+     - Medium
+     - The sequencer flags a sector that starts at a gate rise
+       (``sec_first_o``), and such a run always starts with a cleared
+       integrator.
+     - Top level ``gate_fall_end`` (counted a slip before the fix), timing
+       ``gate_rise``, model unit test of the gate-rise start
+   * - R3-4
+     - Offset steps aligned to windows hid the bias of the eight-window
+       decision. A step 200 columns into a window left about 1.3 bins of
+       bias at the last decision within 2,048 columns.
+     - Medium
+     - The decision sums seven windows, so the last decision by 2,048
+       columns after a step sees only data after it. Steps fall at random
+       columns in the study and the tests.
+     - Top level ``offset_track`` with random step columns (target still
+       missed, see the known issues), ``make offset-study``
+   * - R3-5
+     - The engine output buffer could write over an unread area and read a
+       word in the clock it was written, which the macros leave undefined.
+     - Medium
+     - A block that finds no free area is not written, so unread blocks
+       keep their data.
+     - Soft output ``overrun`` with every assertion on. That the top level
+       never reaches the overrun is not proved (see the known issues).
+   * - R3-6
+     - The front end's ``freeze`` output was left unconnected at the top.
+     - Minor
+     - The output is removed.
+     - ``make lint``, ``make elab``
