@@ -57,6 +57,27 @@ UNITS = {
         "test": "python3 dv/timing/run_timing.py",
         "filelist": "rtl/srdc_frontend.f",
     },
+    # Narrower units over files of the units above, for draws that target their features
+    "sequencer": {
+        "files": ["srdc_sequencer.sv"],
+        "test": "sh dv/seqregs/run.sh",
+        "filelist": SEQREGS_FILES,
+    },
+    "outpath": {
+        "files": ["srdc_reassembly.sv", "srdc_out_fifo.sv"],
+        "test": "python3 dv/detector/run.py",
+        "filelist": "rtl/srdc_detector.f",
+    },
+    "eqctrl": {
+        "files": ["srdc_elastic_buf.sv", "srdc_eq_ctrl.sv"],
+        "test": "sh dv/eq/run.sh",
+        "filelist": "rtl/srdc_eq2d.f",
+    },
+    "timing": {
+        "files": ["srdc_timing.sv"],
+        "test": "python3 dv/timing/run_timing.py",
+        "filelist": "rtl/srdc_frontend.f",
+    },
 }
 OPERATORS = ["invert_condition", "swap_logic", "swap_add_sub", "swap_relation", "constant_by_one", "drop_term",
              "stuck_enable"]

@@ -37,6 +37,10 @@ BINARIES = {
     "lms": "build/eq/obj/tb_eq",
     "seqregs": "build/seqregs/obj/srdc_seqregs_tb",
     "frontend": "build/frontend/obj/Vtb",
+    "sequencer": "build/seqregs/obj/srdc_seqregs_tb",
+    "outpath": "build/detector/*/obj/Vtb",
+    "eqctrl": "build/eq/obj/tb_eq",
+    "timing": "build/frontend/obj/Vtb",
 }
 BUILD_FAILED = ("build failed", "build of ")
 
