@@ -47,6 +47,8 @@ Unit testbenches
        ``stale_entries`` queues bank entries that a ``bank_auto`` sector
        never takes ahead of the next sectors' entries, which then stall
        unless the equalizer drops the entries of a sector it has closed.
+       Every case also fails on a drop mark of the elastic buffer that comes
+       without a written beat or before the buffer has been full.
    * - Detector and output
      - ``make test-detector``
      - Input buffers at legal rates and in overrun, reassembly with random
@@ -73,6 +75,8 @@ Unit testbenches
        fall), and a gate fall in qd-1. ``pair_lost`` runs 255 reads without a
        descriptor and a 256th, then checks ``STATUS.PAIR_LOST``, no start,
        every descriptor retired, and normal pairing after a datapath reset.
+       Every test also fails on an abort pulse while the front-end stand-in
+       holds no sector.
    * - Timing recovery
      - ``make test-timing``
      - Each mode with frequency offset, modes changing with no gap, the sync

@@ -32,6 +32,10 @@ module tb_eq;
   logic eq_valid;
   eq_beat_t eq_beat;
   seg_hdr_t eq_hdr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic eb_lost;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic eb_drop;
 
   always #1 clk = !clk;
 
@@ -52,7 +56,9 @@ module tb_eq;
       .seg_bank_pop_o  (seg_bank_pop),
       .eq_valid_o      (eq_valid),
       .eq_beat_o       (eq_beat),
-      .eq_hdr_o        (eq_hdr)
+      .eq_hdr_o        (eq_hdr),
+      .eb_lost_o       (eb_lost),
+      .eb_drop_o       (eb_drop)
   );
 
   // Bank table port, granted at random
@@ -89,6 +95,19 @@ module tb_eq;
   int out_beat = 0;
   int out_base = 0;
   longint unsigned max_latency = 0;
+
+  // Drop marks of the elastic buffer. A beat can be dropped only while it is written, and only
+  // once the buffer has been full, so a mark before that is wrong.
+  always @(posedge clk) begin
+    if (rst_n && !flush && eb_drop) begin
+      if (!fe_valid || fe_beat.empty) begin
+        $fatal(1, "drop mark at cycle %0d without a written beat", cycle);
+      end
+      if (32'(dut.u_elastic_buf.fill) < EbDepth && max_fill < EbDepth) begin
+        $fatal(1, "drop mark at cycle %0d before the elastic buffer was full", cycle);
+      end
+    end
+  end
 
   always @(posedge clk) begin
     cycle <= cycle + 1;

@@ -340,6 +340,7 @@ module srdc_seqregs_tb;
       flush_ack <= 0;
 
       if (sec_abort) abort_count <= abort_count + 1;
+      if (sec_abort && !fe_in) fail("abort without a sector");
       if (flush) begin
         flush_count <= flush_count + 1;
         fe_in <= 0;
