@@ -484,7 +484,7 @@ and decode banks are ``slot_q``, ``slot_q - 1`` and ``slot_q - 3``. Its
 control run only shows that the banks are written, since a bank read needs
 three slots of 64 steps first.
 
-``make formal`` also runs ``dv/mutants/equiv/prove.py``, which proves four
+``make formal`` also runs ``dv/mutants/equiv/prove.py``, which proves five
 mutants of the mutant table equivalent. M13 is proved on
 ``srdc_engine`` with abc pdr. M28 (``found_q`` reset to 1 in
 ``srdc_col_assembly``) is proved on a miter of the original and the mutated
@@ -553,8 +553,23 @@ and can take many beats to reach ``coef_o``. The times are those of one
 ``prove.py --controls M33 M34`` run (5 minutes 56 seconds in all) on a
 shared machine.
 
+M41 clears ``next_valid_q`` of ``srdc_out_fifo`` where the original loads it
+with ``rd_arrive``, in the clock that moves the second prefetch entry to the
+port. A RAM read never lands in that clock, because a read is issued only
+when the two prefetch flops and the read register hold at most one entry
+after the clock's pop, so both lines write 0. The miter
+(``dv/mutants/equiv/m41_miter.sv``) runs the original and the mutated FIFO
+with a data area of 4 and a reserve of 2, from reset and with the same RAM,
+read register and prefetch contents. The prefetch logic does not depend on
+the depth. Besides the outputs, it checks that every register and RAM word
+match, that the pointers stay inside the RAM and that ``next_valid_q`` and
+``inflight_q`` are never set together. It closes by 1-induction with smtbmc
+yices in 26 s. Its control puts the same fault on the set of
+``next_valid_q`` by a read that lands behind a held beat and fails on the
+outputs at step 6 (11 s).
+
 A row whose equivalence is proved this way is marked ``proved`` in the
-mutant table. M13, M28, M33 and M34 are such rows. ``make mutants`` still
+mutant table. M13, M28, M33, M34 and M41 are such rows. ``make mutants`` still
 runs them and fails if one is killed, and ``make formal`` fails if a
 ``proved`` or ``waived`` row has no proof in the runner's list. A proved row
 is not a waiver, so no row of the table is waived now.

@@ -29,7 +29,7 @@ PROOFS = {
 }
 
 # Rows of the mutant table proved equivalent by prove.py. Every waived or proved row must be here.
-WAIVERS = ["M13", "M28", "M33", "M34"]
+WAIVERS = ["M13", "M28", "M33", "M34", "M41"]
 
 # Wrappers linted by Verilator with their concurrent assertions, and the RTL each one needs
 WRAPPERS = {

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Prove surviving mutants equivalent with SymbiYosys (M13, M28, M33 and M34)."""
+"""Prove surviving mutants equivalent with SymbiYosys (M13, M28, M33, M34 and M41)."""
 
 import argparse
 import os
@@ -67,6 +67,24 @@ def m28_prepare(row):
         (WORK / f"srdc_col_assembly_{name}.sv").write_text("\n".join(text))
 
 
+def m41_prepare(row):
+    """Write the mutant and a control copy of the output FIFO under their own module name."""
+    lines = (ROOT / row["file"]).read_text().split("\n")
+
+    # The mutant as run.py applies it
+    mutant = list(lines)
+    replace_line(mutant, mutant_line(row, lines), row["new"])
+
+    # The same fault on the set of next_valid_q by a read landing behind a held beat must be caught
+    control = list(lines)
+    replace_line(control, only_line(lines, "next_valid_q <= 1'b1;"), row["new"])
+
+    for name, text in (("m41", mutant), ("control", control)):
+        module = only_line(text, "module srdc_out_fifo")
+        text[module] = "module srdc_out_fifo_mutant"
+        (WORK / f"srdc_out_fifo_{name}.sv").write_text("\n".join(text))
+
+
 def lms_prepare(row):
     """Write the mutant copy of the LMS unit under its own module name."""
     lines = (ROOT / row["file"]).read_text().split("\n")
@@ -88,6 +106,12 @@ PROOFS = {
         "sby": "m28_found.sby",
         "files": ["m28_miter.sv"],
         "prepare": m28_prepare,
+        "tasks": {"proof": "PASS", "control": "FAIL"},
+    },
+    "M41": {
+        "sby": "m41_prefetch.sby",
+        "files": ["m41_miter.sv"],
+        "prepare": m41_prepare,
         "tasks": {"proof": "PASS", "control": "FAIL"},
     },
     "M33": {
