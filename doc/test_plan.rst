@@ -47,8 +47,11 @@ Unit testbenches
        ``stale_entries`` queues bank entries that a ``bank_auto`` sector
        never takes ahead of the next sectors' entries, which then stall
        unless the equalizer drops the entries of a sector it has closed.
-       Every case also fails on a drop mark of the elastic buffer that comes
-       without a written beat or before the buffer has been full.
+       ``overrun`` holds the equalizer for 400 clocks inside segment 1 of the
+       third of five sectors, so the elastic buffer overruns. That sector
+       must come out cut, ending with ``OVERRUN``, and every other sector
+       bit-exact. Every case also fails on a drop mark of the elastic buffer
+       that comes without a written beat or before the buffer has been full.
    * - Detector and output
      - ``make test-detector``
      - Input buffers at legal rates and in overrun, reassembly with random

@@ -15,6 +15,7 @@ import srdc_model as model  # noqa: E402
 ST_SYNC_MISS = 1
 ST_DESC_LATE = 2
 ST_TRUNCATED = 4
+ST_OVERRUN = 16
 ST_NO_SLOT = 64
 ST_ABANDONED = 128
 
@@ -193,6 +194,10 @@ class Builder:
         event["cut"] = True
         self.events.append({"kind": kind, "gap": int(self.rng.integers(0, 40)), "done": self.count})
 
+    def stall_last(self, at_beat, clocks):
+        """Hold the equalizer for a number of clocks from beat at_beat of the last sector on."""
+        self.events[-1]["stall"] = (at_beat, clocks)
+
     # Output files
 
     def write_stimulus(self, path):
@@ -219,7 +224,10 @@ class Builder:
                 lines.append(f"C {sec['idx']} {sec['slot']} {sec['mode']} {sec['bank']} {sec['copy']} "
                              f"{sec['llr_shift']} {sec['sync']:04x} {sec['lms']} {sec['flip']} "
                              f"{sec['bank_auto']}")
-            for b in event["beats"]:
+            stall = event.get("stall")
+            for index, b in enumerate(event["beats"]):
+                if stall and index == stall[0]:
+                    lines.append(f"G {stall[1]}")
                 cols = " ".join(f"{a} {c} {e}" for a, c, e in b["cols"])
                 lines.append(f"B {b['gap']} {b['hist']} {b['sos']} {b['eos']} {b['empty']} {b['ncol']} "
                              f"{b['has_slot']} {b['slot']} {b['tag']} {b['status']} {cols}")
@@ -402,6 +410,15 @@ def case_stale_entries(b):
     b.sector(1500, mode=model.MODE_DUAL, bank=9, bank_auto=1)
 
 
+def case_overrun(b):
+    # The equalizer held in segment 1 of the middle sector, so the elastic buffer overruns there
+    for length in (4096, 4096, 4096):
+        b.sector(length, mode=model.MODE_DUAL)
+    b.stall_last(400, 400)
+    b.sector(4096, mode=model.MODE_DUAL)
+    b.sector(1100, mode=model.MODE_SRTR)
+
+
 def case_tables(b):
     for i in range(6):
         b.sector(2048 + 37 * i, mode=[model.MODE_DUAL, model.MODE_SRTR][i % 2], bank=(3 * i) % 16,
@@ -455,6 +472,7 @@ CASES = {
     "long": (case_long, dict(seed=19, rate=FULL_RATE, gnt=95)),
     "flush": (case_flush, dict(seed=17, rate=FULL_RATE, gnt=80)),
     "stale_entries": (case_stale_entries, dict(seed=24, rate=FULL_RATE, gnt=90)),
+    "overrun": (case_overrun, dict(seed=25, rate=FULL_RATE, gnt=100)),
     "tables": (case_tables, dict(seed=18, rate=FULL_RATE, gnt=100, tables="designed")),
     "lms": (case_lms, dict(seed=21, rate=FULL_RATE, gnt=90, tables="designed")),
     "lms_flip": (case_lms_flip, dict(seed=22, rate=FULL_RATE, gnt=95, tables="designed")),
@@ -539,6 +557,41 @@ def check_freeze(b, trace):
     return errors
 
 
+def split_sectors(items):
+    """Items by sector tag, in order; a header's tag names the items that follow it."""
+    sectors = []
+    for item in items:
+        if item[0] == "H" and (not sectors or sectors[-1][0] != item[4]):
+            sectors.append((item[4], []))
+        sectors[-1][1].append(item)
+    return sectors
+
+
+def check_stalled(name, b, got, want):
+    """Every sector but the stalled one exactly, and the stalled one as a prefix closed with OVERRUN."""
+    stalled = [e["sector"]["tag"] for e in b.events if e.get("stall")]
+    got_sectors = split_sectors(got[0])
+    want_sectors = split_sectors(want[0])
+    if len(got) != 1 or [t for t, _ in got_sectors] != [t for t, _ in want_sectors]:
+        print(f"{name}: sectors out {[t for t, _ in got_sectors]}, expected {[t for t, _ in want_sectors]}")
+        return 1
+    errors = 0
+    for (tag, g), (_, w) in zip(got_sectors, want_sectors):
+        if tag not in stalled:
+            if g != w:
+                print(f"{name}: sector {tag} differs")
+                errors += 1
+            continue
+        beats = [item for item in g if item[0] == "O"]
+        if len(beats) >= sum(1 for item in w if item[0] == "O"):
+            print(f"{name}: stalled sector {tag} was not cut")
+            errors += 1
+        elif not beats or beats[-1][3] != 1 or not beats[-1][5] & ST_OVERRUN:
+            print(f"{name}: stalled sector {tag} does not end with OVERRUN")
+            errors += 1
+    return errors
+
+
 def check(name, out_path):
     b = build(name)
     trace = [] if name in COEF_CASES else None
@@ -561,6 +614,10 @@ def check(name, out_path):
                 break
         if problems:
             return 1
+    if any(e.get("stall") for e in b.events):
+        errors = check_stalled(name, b, got, want)
+        print(f"{name}: {stats}, {'FAIL' if errors else 'pass'}")
+        return 1 if errors else 0
     if len(got) != len(want):
         print(f"{name}: {len(got)} epochs in the output, {len(want)} expected")
         return 1

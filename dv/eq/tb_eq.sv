@@ -220,6 +220,7 @@ module tb_eq;
   int entry_seq;
   int entry_seg;
   int gap;
+  int stall_clocks;
   int value;
   int flag[8];
   int sample[3*ColsPerBeat];
@@ -339,6 +340,16 @@ module tb_eq;
         fe_valid = 1'b1;
         @(negedge clk);
         last_beat_cycle = cycle;
+      end else if (kind == "G") begin
+        // Hold the equalizer while the beats go on, as a stalled detector would
+        code = $fscanf(stim_fd, "%d", stall_clocks);
+        fork
+          begin
+            force dut.u_ctrl.go = 1'b0;
+            repeat (stall_clocks) @(negedge clk);
+            release dut.u_ctrl.go;
+          end
+        join_none
       end else if (kind == "A") begin
         code = $fscanf(stim_fd, "%d %d %d", entry_seq, entry_seg, bank_init);
         entry_q.push_back('{seq: SeqW'(entry_seq), seg: SegIdxW'(entry_seg),

@@ -21,10 +21,7 @@ MAX_JOBS = 3
 MAX_WAIVED = 2
 # Survivors listed as known issues, with the reason. They do not fail the run but stay survivors in the
 # table.
-KNOWN_SURVIVORS = {
-    "M51": "no case of the equalizer bench overruns the elastic buffer, so a cut sector that never gets "
-           "OVERRUN goes unseen there",
-}
+KNOWN_SURVIVORS = {}
 # A row marked proved survives by design: dv/mutants/equiv/prove.py proves it equivalent, and make formal
 # runs that proof. Such a row is not a waiver and does not count against MAX_WAIVED.
 SURVIVING_STATUS = ("waived", "proved")
