@@ -82,6 +82,11 @@ UNITS = {
         "test": "python3 dv/timing/run_timing.py",
         "filelist": "rtl/srdc_frontend.f",
     },
+    "loop": {
+        "files": ["srdc_timing_loop.sv"],
+        "test": "python3 dv/timing/run_timing.py",
+        "filelist": "rtl/srdc_frontend.f",
+    },
 }
 OPERATORS = ["invert_condition", "swap_logic", "swap_add_sub", "swap_relation", "constant_by_one", "drop_term",
              "stuck_enable"]

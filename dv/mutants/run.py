@@ -41,6 +41,7 @@ BINARIES = {
     "outpath": "build/detector/*/obj/Vtb",
     "eqctrl": "build/eq/obj/tb_eq",
     "timing": "build/frontend/obj/Vtb",
+    "loop": "build/frontend/obj/Vtb",
 }
 BUILD_FAILED = ("build failed", "build of ")
 
