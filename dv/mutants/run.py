@@ -21,7 +21,12 @@ MAX_JOBS = 3
 MAX_WAIVED = 2
 # Survivors listed as known issues, with the reason. They do not fail the run but stay survivors in the
 # table.
-KNOWN_SURVIVORS = {}
+KNOWN_SURVIVORS = {
+    "M54": "likely equivalent, not proved: run_clk_q is read only through first_q, which the first run start "
+           "sets, or while no run is live",
+    "M56": "likely equivalent, not proved: the stray slip pulse after reset reaches the column assembly while "
+           "no sector is open, and it passes slips only for an open sector",
+}
 # A row marked proved survives by design: dv/mutants/equiv/prove.py proves it equivalent, and make formal
 # runs that proof. Such a row is not a waiver and does not count against MAX_WAIVED.
 SURVIVING_STATUS = ("waived", "proved")
