@@ -22,8 +22,8 @@ MAX_WAIVED = 2
 # Survivors listed as known issues, with the reason. They do not fail the run but stay survivors in the
 # table.
 KNOWN_SURVIVORS = {
-    "M54": "likely equivalent, not proved: run_clk_q is read only through first_q, which the first run start "
-           "sets, or while no run is live",
+    "M54": "likely equivalent, not proved: run_clk_q differs only until the first live clock, which is a "
+           "first_q clock that ignores it, and before that it only moves the gear flags of a loop that is not live",
     "M56": "likely equivalent, not proved: the stray slip pulse after reset reaches the column assembly while "
            "no sector is open, and it passes slips only for an open sector",
 }
