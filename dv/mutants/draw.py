@@ -20,6 +20,10 @@ COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test
 # Unit files, the test that owns them and the file list used to check that a mutant builds
 SEQREGS_FILES = ["rtl/srdc_pkg.sv", "rtl/srdc_regs_pkg.sv", "rtl/srdc_fifo.sv", "rtl/srdc_ram_1p.sv",
                  "rtl/srdc_sector_counters.sv", "rtl/srdc_sequencer.sv", "rtl/srdc_regs.sv"]
+# The reassembly and output FIFO bench of dv/detector/run.py, without the engines
+OUTPATH_TESTS = ["steady", "short", "edges", "fast_engines", "stalls", "stall_short", "reserve", "flush_idle",
+                 "flush_busy", "flush_stalled", "flush_first_beat", "flush_mid_packet", "flush_mid_stall",
+                 "flush_overflowed", "reset_busy", "reset_stalled"]
 UNITS = {
     "sova": {
         "files": ["srdc_sova.sv", "srdc_traceback.sv", "srdc_sova_rel.sv", "srdc_sova_obuf.sv"],
@@ -54,6 +58,32 @@ UNITS = {
     "frontend": {
         "files": ["srdc_ingress.sv", "srdc_timing.sv", "srdc_timing_loop.sv", "srdc_nco.sv", "srdc_interp.sv",
                   "srdc_sync_search.sv", "srdc_col_assembly.sv", "srdc_frontend.sv"],
+        "test": "python3 dv/timing/run_timing.py",
+        "filelist": "rtl/srdc_frontend.f",
+    },
+    # Narrower units over files of the units above, for draws that target their features
+    "sequencer": {
+        "files": ["srdc_sequencer.sv"],
+        "test": "sh dv/seqregs/run.sh",
+        "filelist": SEQREGS_FILES,
+    },
+    "outpath": {
+        "files": ["srdc_reassembly.sv", "srdc_out_fifo.sv"],
+        "test": "python3 dv/detector/run.py " + " ".join(OUTPATH_TESTS),
+        "filelist": "rtl/srdc_detector.f",
+    },
+    "eqctrl": {
+        "files": ["srdc_elastic_buf.sv", "srdc_eq_ctrl.sv"],
+        "test": "sh dv/eq/run.sh",
+        "filelist": "rtl/srdc_eq2d.f",
+    },
+    "timing": {
+        "files": ["srdc_timing.sv"],
+        "test": "python3 dv/timing/run_timing.py",
+        "filelist": "rtl/srdc_frontend.f",
+    },
+    "loop": {
+        "files": ["srdc_timing_loop.sv"],
         "test": "python3 dv/timing/run_timing.py",
         "filelist": "rtl/srdc_frontend.f",
     },

@@ -21,7 +21,12 @@ MAX_JOBS = 3
 MAX_WAIVED = 2
 # Survivors listed as known issues, with the reason. They do not fail the run but stay survivors in the
 # table.
-KNOWN_SURVIVORS = {}
+KNOWN_SURVIVORS = {
+    "M54": "likely equivalent, not proved: run_clk_q differs only until the first live clock, which is a "
+           "first_q clock that ignores it, and before that it only moves the gear flags of a loop that is not live",
+    "M56": "likely equivalent, not proved: the stray slip pulse after reset reaches the column assembly while "
+           "no sector is open, and it passes slips only for an open sector",
+}
 # A row marked proved survives by design: dv/mutants/equiv/prove.py proves it equivalent, and make formal
 # runs that proof. Such a row is not a waiver and does not count against MAX_WAIVED.
 SURVIVING_STATUS = ("waived", "proved")
@@ -37,6 +42,11 @@ BINARIES = {
     "lms": "build/eq/obj/tb_eq",
     "seqregs": "build/seqregs/obj/srdc_seqregs_tb",
     "frontend": "build/frontend/obj/Vtb",
+    "sequencer": "build/seqregs/obj/srdc_seqregs_tb",
+    "outpath": "build/detector/*/obj/Vtb",
+    "eqctrl": "build/eq/obj/tb_eq",
+    "timing": "build/frontend/obj/Vtb",
+    "loop": "build/frontend/obj/Vtb",
 }
 BUILD_FAILED = ("build failed", "build of ")
 
