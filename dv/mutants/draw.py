@@ -87,6 +87,11 @@ UNITS = {
         "test": "python3 dv/timing/run_timing.py",
         "filelist": "rtl/srdc_frontend.f",
     },
+    "offset": {
+        "files": ["srdc_offset_est.sv", "srdc_offset_dec.sv"],
+        "test": "python3 dv/offset/run_offset.py",
+        "filelist": "rtl/srdc_offset_est.f",
+    },
 }
 OPERATORS = ["invert_condition", "swap_logic", "swap_add_sub", "swap_relation", "constant_by_one", "drop_term",
              "stuck_enable"]

@@ -47,6 +47,7 @@ BINARIES = {
     "eqctrl": "build/eq/obj/tb_eq",
     "timing": "build/frontend/obj/Vtb",
     "loop": "build/frontend/obj/Vtb",
+    "offset": "build/offset/obj/Vtb",
 }
 BUILD_FAILED = ("build failed", "build of ")
 
