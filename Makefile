@@ -58,7 +58,7 @@ test-counters:
 	$(PYTHON) dv/counters/run_counters.py --coverage
 
 test-offset:
-	$(PYTHON) dv/offset/run_offset.py
+	$(PYTHON) dv/offset/run_offset.py --coverage
 
 test-top:
 	$(PYTHON) dv/run_tests.py --coverage -j $(TOP_JOBS)

@@ -27,6 +27,7 @@ BENCHES = {
     "timing": ([PY, "dv/timing/run_timing.py", "--coverage"], {}, "run/*/sim.log", "coverage.dat"),
     "ingress": ([PY, "dv/ingress/run_ingress.py", "--coverage"], {}, "run/*/sim.log", "coverage.dat"),
     "counters": ([PY, "dv/counters/run_counters.py", "--coverage"], {}, "run/*/sim.log", "coverage.dat"),
+    "offset": ([PY, "dv/offset/run_offset.py", "--coverage"], {}, "run/*/sim.log", "coverage.dat"),
     "top": ([PY, "dv/run_tests.py", "--coverage"], {}, "tests/*/sim.log", "coverage.dat"),
 }
 NOT_RUNS = {"build.log"}

@@ -37,6 +37,7 @@ module srdc_offset_tb;
       .flush_i     (1'b0),
       .fe_valid_i  (fe_valid_i),
       .fe_beat_i   (fe_beat_i),
+      .drop_i      (1'b0),
       .ctx_i       (ctx_i),
       .thr_req_o   (thr_req_o),
       .thr_copy_o  (thr_copy_o),
