@@ -10,6 +10,9 @@ is seen at those ports, exactly enough to build a reference model and tests
 from it. Everything runs on one clock, and every number below is counted in
 clocks, ADC samples, columns or beats as stated.
 
+This is version 1.0 of the block, and the ``VERSION`` register reads
+0x00010000.
+
 Ports
 -----
 
@@ -872,7 +875,8 @@ Offsets are byte addresses on ``paddr_i``. Bits 1:0 are ignored.
    * - 0x0004
      - ``VERSION``
      - RO
-     - 0x00010000, major version in bits 31:16
+     - 0x00010000, major version in bits 31:16 and minor version in bits
+       15:0
    * - 0x0008
      - ``CTRL``
      - RW

@@ -14,26 +14,27 @@ Features not built or incomplete
 
    * - Feature
      - State
-   * - Head-offset estimator in SRTR mode
-     - No window decides in SRTR mode, so every SRTR segment uses
-       ``bank_init``. In the float study (``make offset-study``) a 7-tap
-       slicer settles 10.5% of 200 steps, and even the written bits used as
-       decisions settle only 87%.
    * - LMS step
      - The step (6 fraction bits) is fixed. LMS runs when the descriptor's
        ``lms_en`` and ``DET.LMS_EN`` are both set, and no register sets the
        step.
    * - Layout
-     - ``make pnr`` does not exist yet. An engine is about 184,000 cells and
-       the equalizer FIR about 148,000 (``make synth``), both far past the
-       60,000 cells that route in this machine's memory, so layout needs
-       reduced sizes or a smaller engine.
-   * - Mutants of the newest units
-     - The 30 rows of the first draw lie in the units that existed then. A
-       later draw added four rows in LMS (``srdc_eq_lms``). The head-offset
-       estimator and the loop-slip counter have no mutants, because the
-       estimator has no testbench of its own and a top-level build per
-       mutant does not fit the time CI aims at.
+     - ``make pnr`` lays out the units that fit in this machine's memory.
+       The ingress and the reassembly are routed with no DRC violation and
+       positive setup, hold, recovery and removal slack at both corners. The
+       SOVA, sequencer, estimator, registers, LMS and output FIFO are in the
+       flow's block list but have not been laid out yet. An engine (186,400
+       cells, ACS 106,600, whose loop closes in one clock so it cannot be
+       split along a pipeline register), the equalizer FIR (138,900) and the
+       front end (75,600) are past the 60,000 cells that route in 24 GB and
+       have no layout. Only the SOVA, ingress and output FIFO netlists have
+       been started from X in Icarus, and no netlist has run a top-level
+       test.
+   * - Mutants of the newest features
+     - The later draws are random lines of the units that hold the newest
+       features. They did not land on the bound of 32 sectors in flight
+       itself, on the equalizer's drop of stale bank entries or on the
+       gate-rise fresh loop start, so no mutant exercises those lines.
 
 Targets missed or not measured
 ------------------------------
@@ -45,28 +46,34 @@ Targets missed or not measured
    * - Target
      - State
    * - Offset tracking
-     - Not met on the RTL. ``offset_track`` settles 56.0% of 200 steps in
-       dual-reader mode at 18 dB (``make test-long``, seed 28) and 66.7% of
-       30 (``make test``, seed 27). Windows, bins and banks match the model.
-       The float study settles 98.5% with ideal sampling but 58% with the
-       model's fixed-point front end in the loop (``offset_study.py
-       --front-end``), because the recovered sampling instants narrow the
-       ratio range by about a fifth. SRTR has no estimator.
+     - Not met. With steps at random columns and a seven-window decision,
+       ``offset_track`` settles 43.5% of 200 steps in dual-reader mode at
+       18 dB (``make test-long``, seed 28) and 56.7% of 30 (``make test``,
+       seed 27). The front end's lanes carry about 1.6 times the noise power
+       of ideally sampled ones, mostly baseline wander of the testbench's
+       baseline-loop setting, and the float study with the front end in the
+       loop settles 45.5% (``offset_study.py --front-end``) against 97.5%
+       with ideal sampling. In SRTR mode the even and odd energy ratio
+       settles 2.0% of 200 steps (seed 64) and 6.7% of 30 (seed 63), because
+       the two energies differ by only about 3% over the bank range. Windows,
+       bins and banks match the model in every run.
    * - Timing lock, first sector of a read
-     - The loop frequency is carried between the sectors of a read, so
-       ``throughput`` seeds 17, 18, 25 and 26 hold lock in every sector. The
-       first sector of a read still learns a 0.1% offset from zero, and in
-       conventional mode it can lose lock: ``lock_hold`` seeds 31 and 36 fail
-       (6 of 8 conventional entries hold, every SRTR and dual-reader entry
-       holds), and 4 of 24 fresh 32,768-column model sectors lose lock
-       (``python3 dv/model/lock_study.py``). The float model loses lock in
-       the same sectors, so the loop design is at fault.
+     - The conventional tracking integral gain is doubled, and 48 of 48
+       fresh 32,768-column model sectors over both signs and all modes hold
+       lock (``python3 dv/model/lock_study.py``, 30 dB). In the testbench
+       ``lock_hold`` seed 31 still slips from about column 300 on and does
+       not relock: on data its phase drifts to about half a bit from lock
+       before the integrator has learned the 0.1% offset. 7 of 8
+       conventional entries hold, and every SRTR and dual-reader entry
+       holds. An initial frequency or phase estimate from the preamble is
+       the likely fix and is not built.
    * - Asperity relock within 512 columns
      - Met in SRTR mode (0 columns after the erased run in all three cases of
        ``asperity_relock_all``, 18 dB, 0.1% offset) and in dual-reader mode
-       (0, 64 and 0 columns, the last after a 256-sample asperity at column
-       0). Conventional mode loses lock before its asperities (seed 25), so
-       relock cannot be judged there.
+       (0, 64 and 0 columns). In conventional mode (seed 25) the first
+       sector holds lock up to its 64-sample asperity at column 1,596 but
+       does not relock after it, while its integrator is still learning the
+       offset. The two later conventional sectors relock at 0 columns.
    * - Fixed-point loss on the whole chain
      - On column-synchronous samples the loss is -0.07 dB at BER 1e-3
        (``make fxloss``). From ADC samples through the whole chain at 0.1%
@@ -77,24 +84,23 @@ Targets missed or not measured
      - Dual-reader bit errors level off near 1% (4.2% at 13 dB, 1.5% at
        21 dB, 0.98% at 30 dB, ``make fxloss``). The plant is sampled at 1.2
        samples per column with no low-pass filter ahead of the ADC, so the
-       readback aliases and no interpolator removes that error. The
-       Catmull-Rom interpolator, tables designed on centred samples and about
-       0.55 nm of loop phase scatter add to it
-       (``python3 dv/model/interp_study.py``). Tables trained on interpolated
-       samples halve the whole-chain rate but triple the column-synchronous
-       one at 23 dB, so they are not used.
+       readback aliases. A float study removed the sources in turn (30 dB,
+       dual-reader): the baseline loop's wander, tables designed on centred
+       samples and the Catmull-Rom interpolator account for most of the
+       floor, and with all three fixed the float chain reached 0.1%. That
+       change (an anti-aliasing filter in the plant, tables designed on the
+       front end's lanes and least-squares interpolator coefficients) made
+       the first dual-reader sector of ``throughput`` seed 17 lose lock and
+       moved the estimator's bins, so it is not in the design.
    * - 600 MHz on ASAP7
-     - The whole design was synthesized once (``make synth``), before the
-       head-offset estimator, LMS and the loop-slip counter went in and
-       before the timing loop's gain selection was registered. It then
-       missed 600 MHz by 208.8 ps at the slow corner before placement, on 45
-       endpoints in that gain selection, with the ACS loop at +111.7 ps and
-       the decision-to-candidate stage at +600.2 ps. The front end with the
-       registered gains now meets it alone with 14.8 ps to spare in the
-       timing loop's error clock (``make synth SRDC_FILELIST=srdc_frontend.f
-       SRDC_TOP=srdc_frontend``), the estimator alone with 145.7 ps and the
-       LMS alone with 203 ps. The whole design has not been synthesized
-       again, and no layout was run.
+     - Every unit meets 600 MHz alone at the slow corner before placement
+       (``make synth`` with ``SRDC_TOP`` set). The thinnest are the front
+       end (+14.8 ps), the engine (+17.4 ps, 835 ps of its worst path a
+       buffer chain on one flag that placement rebuilds) and the FIR
+       (+18.3 ps). The whole design was last timed before the estimator, LMS
+       and the slip counter went in, and missed by 208.8 ps in the timing
+       loop's gain selection, which has since been registered. The design
+       notes state no margin for placement.
 
 Failing tests
 -------------
@@ -108,28 +114,39 @@ do not fail the run.
 
    * - Test
      - Reason
-   * - ``lock_hold`` seeds 31 and 36 (``make test-top``)
+   * - ``lock_hold`` seed 31 (``make test-top``)
      - The first conventional sector of a read loses lock at 0.1% offset, see
        above.
    * - ``asperity_relock_all`` seed 25 (``make test-top``)
-     - Conventional lock, see above.
-   * - ``offset_track`` seeds 27 and 28 (``make test-top``, ``make
-       test-long``)
+     - The first conventional sector does not relock after its asperity, see
+       above.
+   * - ``offset_track`` seeds 27 and 28, ``offset_track_srtr`` seeds 63 and
+       64 (``make test-top``, ``make test-long``)
      - Offset tracking, see above.
+   * - ``offset_directed_srtr`` seed 62 (``make test-top``)
+     - In SRTR mode the ratio of the first windows moves by a bin or more at
+       a fixed offset, so the bin moves before the step's window (bins 0, 1,
+       2, 6 in windows 0 to 3).
    * - ``lms`` seed 29 (``make test-top``)
      - The read of ``lms`` with ``DET.LMS_EN`` clear. Its conventional sector
        decodes 5.2% bit errors against the testbench's 5% limit for
        conventional sectors. The output matches the model, which keeps the
        table coefficients. See "Bit error rate near the testbench's limits".
-   * - Mutants M33 and M34 (``make mutants``)
-     - Both set an LMS pipeline valid flag at reset. They survive, and
-       ``dv/mutants/equiv/prove.py`` proves them equivalent at the
-       coefficient output (k-induction, smtbmc bitwuzla, depth 1, with the
-       assumptions given in the test plan). They are not waived, because M13
-       and M28 already take the two waivers allowed, so ``dv/mutants/run.py``
-       lists them as known survivors.
+   * - Mutants M54 and M56 (``make mutants``)
+     - Both set a reset value in ``srdc_timing_loop`` (``run_clk_q`` all
+       ones, ``slip_o`` set). They survive and are likely equivalent, because
+       ``run_clk_q`` is ignored until the first live clock and a slip pulse
+       reaches the column assembly only for an open sector, but no proof
+       exists yet. ``dv/mutants/run.py`` lists them as known survivors.
+   * - Mutants M60 and M62 (``make mutants``)
+     - Both are in ``srdc_offset_est`` and survive its unit testbench. M60
+       sets ``ld_copy_q`` at reset and is likely equivalent, because the
+       register is read only while ``ld_busy_q`` is set, but it is not
+       proved. M62 sets the first beat's previous decisions to ones instead
+       of zeros, and whether that can reach a window sum has not been worked
+       out. ``dv/mutants/run.py`` lists both as known survivors.
    * - ``make offset-study``
-     - Exits 1 because SRTR misses the offset-tracking target.
+     - Exits 1 because both modes miss the offset-tracking target.
    * - ``make fxloss``
      - Exits 1 because the whole chain never reaches BER 1e-3.
 
@@ -173,47 +190,45 @@ Weaknesses
        counted in ``CNT_EB_LOST``. That path is tested only through an
        equalizer stall forced by the testbench, because the testbench's
        front end does not lock on shorter preambles.
-   * - Late descriptors
-     - The sequencer counts sectors that still owe a descriptor in 8 bits.
-       More than 254 outstanding is caught only by an assertion.
    * - Dispatch-order FIFO
      - Its 16 segment-record places rest on the 1,800-clock latency limit
-       (at most 15 records), not on a structural bound.
+       (at most 15 records), not on a structural bound, and the detector's
+       formal proof assumes it never overflows.
    * - Engine output buffer overrun
-     - When a block starts with all four areas full, the buffer writes over
-       an unread area, and a read can hit the word being written, which the
-       register-file macros leave undefined. ``obuf_overrun`` flags it, but
-       the buffer's own assertions must be switched off to run the
-       soft-output ``overrun`` case.
+     - A block that finds all four areas of the engine output buffer full is
+       not written, so unread blocks keep their data (soft-output
+       ``overrun``, every assertion on). That the top level never reaches
+       this is not proved. More than 16 blocks of one engine waiting unread
+       would also overflow the reassembly's block FIFO.
    * - Input buffer debt
      - While an engine input buffer still owes erased beats of an overrun
        segment, every later segment is written as erasures too, to keep the
        order. Those segments carry ``OVERRUN``.
-   * - Estimator decision latency
-     - 31 clocks, counted from the pipeline stages and not measured by a
-       test.
    * - Coverage limits
-     - No test drives the saturation limits of the ingress baseline and gain
-       loops, the timing-loop integrator, the clock counts or the counters.
-       No top-level test produces ``OVERRUN`` from an engine input buffer, so
-       that closing-beat cover point is excluded with its reason. A failing
-       top-level test leaves no coverage data, so ``make coverage`` leaves
-       out the tests listed above.
+     - No test drives the timing-loop integrator or its run clock count to
+       saturation, a slip length above 15, or a 32-bit global counter of the
+       registers to its maximum. No top-level test produces ``OVERRUN`` from
+       an engine input buffer, so that closing-beat cover point is excluded
+       with its reason. The estimator's unit testbench is not built with
+       coverage, so the estimator's figures come from the top-level tests.
    * - Formal gaps
-     - Not proved: that the reassembly pushes each record's words in dispatch
-       order, the dispatcher's side of the reassembly assumptions, the
-       closing beat that a datapath reset adds in the output FIFO, and that
-       the sequencer's tracking FIFO never overflows (assumed in the slot
-       proof).
+     - Not proved: that the detector's dispatch-order FIFO never overflows
+       (see above), and that the top level never fills an engine output
+       buffer. The M33 equivalence proof takes about 230 s on a quiet machine
+       and can pass its 600-second limit on a loaded one.
    * - Architecture changes without a review
-     - The frequency carried between sectors, the bound on sectors in
-       flight, the ``OVERRUN`` cut on an elastic-buffer overflow, LMS and the
-       estimator's erasure rule changed the plan after its review and have
-       not had an independent review of their own.
+     - The sync deadline of a late sector, the given-up pairing
+       (``STATUS.PAIR_LOST``), the drop mark from the elastic buffer to the
+       estimator, the seven-window decision, the SRTR energy ratio and the
+       unwritten block of a full engine output buffer changed the design
+       after its last review and have not had an independent review of their
+       own.
    * - Reference model limits
      - The model refuses a read gate rise within 2,000 clocks of a datapath
-       reset. ``NO_SLOT``, ``OVERFLOW`` and refused table writes depend on
-       output timing the model cannot see, so the runner compares cut
+       reset, and stops with an error where a sector would become
+       ``DESC_LATE`` with 255 already owed (``STATUS.PAIR_LOST`` is not
+       modelled). ``NO_SLOT``, ``OVERFLOW`` and refused table writes depend
+       on output timing the model cannot see, so the runner compares cut
        packets as prefixes, and ``OVERRUN`` packets by tag, status and column
        count only.
    * - CI time
@@ -221,10 +236,6 @@ Weaknesses
        against the half hour it aims at. The top-level suite runs twice, once
        in ``make test`` and once in the coverage build of ``make coverage``,
        and every top-level test also runs the Python model.
-   * - Reset false path
-     - ``syn/constraint.sdc`` sets a false path from ``rst_ni`` for
-       synthesis timing. It must not be used for layout, where recovery and
-       removal checks are needed.
    * - Macro behaviour
      - The RAM wrappers assume the ASAP7 macros hold their read data across
        write and idle cycles and use active-high enables. The Liberty files

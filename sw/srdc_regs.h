@@ -1,11 +1,11 @@
-/* Suevite-RDC register map */
+/* Suevite-RDC register map, version 1.0 */
 #ifndef SRDC_REGS_H
 #define SRDC_REGS_H
 
 #include <stdint.h>
 
 #define SRDC_ID_VALUE      0x53524443u
-#define SRDC_VERSION_VALUE 0x00010000u
+#define SRDC_VERSION_VALUE 0x00010000u /* 1.0: major in bits 31:16, minor in 15:0 */
 
 /* Register offsets */
 #define SRDC_ID             0x0000u
