@@ -417,6 +417,19 @@ then meets 600 MHz with 14.8 ps to spare, at 75,600 cells. Its worst paths
 now run from the error terms through the term sum and the shifts, so the
 eight-term sum is the stage to split if placement eats the margin.
 
+We synthesized the whole design a second time, with the estimator, LMS, the
+slip counter and the registered gains in, but before the estimator's
+seven-window rework and the fixes of the third review. That run took about
+two and a half hours on a shared machine and gave 1.21 M cells and
+190,300 um2. The worst setup slack was -163.1 ps, with -39.7 ns in total on
+681 endpoints. Two groups of paths fail. The first runs from the estimator's
+tail flag through the side-term selection into the decision sums
+(``e_dec``), which the estimator alone meets with 170 ps to spare. The
+second runs from the elastic buffer's end-record FIFO through the cut and
+write decision into the write pointer, the fill count and the erasure-flag
+RAM. The ACS loop and the decision-to-candidate stage meet 600 MHz. Both
+failing groups need one more register stage, which has not been added yet.
+
 Units alone
 ~~~~~~~~~~~
 

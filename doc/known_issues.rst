@@ -93,14 +93,20 @@ Targets missed or not measured
        the first dual-reader sector of ``throughput`` seed 17 lose lock and
        moved the estimator's bins, so it is not in the design.
    * - 600 MHz on ASAP7
-     - Every unit meets 600 MHz alone at the slow corner before placement
-       (``make synth`` with ``SRDC_TOP`` set). The thinnest are the front
-       end (+14.8 ps), the engine (+17.4 ps, 835 ps of its worst path a
-       buffer chain on one flag that placement rebuilds) and the FIR
-       (+18.3 ps). The whole design was last timed before the estimator, LMS
-       and the slip counter went in, and missed by 208.8 ps in the timing
-       loop's gain selection, which has since been registered. The design
-       notes state no margin for placement.
+     - Missed on the whole design. ``make synth`` of the whole top level as
+       it stood before the estimator rework and the review fixes gives
+       -163.1 ps worst slack and -39.7 ns in total on 681 endpoints at the
+       slow corner before placement. The worst paths run from the
+       estimator's tail flag into its decision sums (``e_dec``) and from the
+       elastic buffer's end-record FIFO into its write pointer and erasure
+       flags. The ACS loop and the decision-to-candidate stage meet it. Every
+       unit meets 600 MHz alone (``make synth`` with ``SRDC_TOP`` set), the
+       thinnest being the front end, the engine (+17.4 ps, 835 ps of its
+       worst path a buffer chain on one flag that placement rebuilds) and
+       the FIR (+18.3 ps), so the whole-design misses come from the wider
+       netlist and are not fixed yet. The whole design has not been
+       synthesized since the estimator rework. The design notes state no
+       margin for placement.
 
 Failing tests
 -------------
