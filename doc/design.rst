@@ -427,7 +427,8 @@ tail flag through the side-term selection into the decision sums
 (``e_dec``), which the estimator alone meets with 170 ps to spare. The
 second runs from the elastic buffer's end-record FIFO through the cut and
 write decision into the write pointer, the fill count and the erasure-flag
-RAM. The ACS loop and the decision-to-candidate stage meet 600 MHz. Both
+RAM. The ACS loop (+97.1 ps) and the decision-to-candidate stage (+596.4 ps)
+meet 600 MHz. Both
 failing groups need one more register stage, which has not been added yet.
 
 Units alone
