@@ -133,18 +133,6 @@ processed with the new sector's mode and gains. A reset, an abort or a
 descriptor with ``last`` clears it, since the next read may be on another
 track.
 
-The first sector of a read still learns the offset from zero. In
-conventional mode the integral shift is one smaller in every tracking gear,
-so the integrator learns twice as fast there. We tried doubling the
-proportional gain as well. That relocks faster after an asperity, but its
-extra jitter pushed the short conventional sector of ``mode_change`` over
-its bit-error limit (88 errors in 1,483 bits instead of 69), so the
-proportional gain stays as programmed. A conventional sector whose phase
-drifts to about half a bit from lock on data, before the integrator has
-learned the offset, can still slip (``lock_hold`` seed 31). The decrement
-sits on the integral shift sum, which is worked out one clock ahead with
-the other shifts, so it adds nothing to the error clock.
-
 A run hands its own integrator on only after it has reached the first
 narrow gear (8 times ``acq_len`` clocks of errors). Before that the wide
 tracking gains leave the integrator noisy. In back-to-back dual-reader
@@ -161,14 +149,13 @@ there is one clock old, which matters only for the last errors of the
 previous run after the next run has started at the input, and the loop
 drops that work at the run start. Synthesized alone
 (``make synth SRDC_FILELIST=srdc_frontend.f SRDC_TOP=srdc_frontend``), the
-front end is about 75,200 cells and 9,604 um2, of which the loop takes 5,880
-cells, and it meets 600 MHz at the slow corner before placement with 375.6 ps
-to spare (the worst path runs from ``flush_i`` into the shift registers).
-The error clock used to lead, from ``term_q`` through the term sum and the
-shift into ``integ_step_q`` and ``prop_q``, and one run missed it by 16 ps.
-The conventional mask of weak terms is therefore applied as the terms are
-registered, and the term sum is the stage to split if placement takes the
-margin away.
+front end is about 75,600 cells and 9,645 um2, of which the loop takes 6,150
+cells, and it meets 600 MHz at the slow corner before placement with 14.8 ps
+to spare. The worst paths all run from ``term_q`` through the term sum and
+the shift into ``integ_step_q`` and ``prop_q``. The slip excess
+accumulator has 324 ps to spare, so it was left as it is. The margin of the
+error clock is thin, and the term sum is the stage to split if placement
+takes it away.
 
 Slips are found from inside the loop. We add up, clock by clock, how far the
 NCO step differs from a slow trend of the integrator (a one-pole filter of

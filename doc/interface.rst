@@ -1673,9 +1673,8 @@ not frozen, and ``E' = 0`` otherwise, the loop at clock ``q`` is
    acq  = t < acq_len
    hold = t < floor(acq_len / 2)
    g    = 0 if t < 8 * acq_len, 1 if t < 32 * acq_len, 2 otherwise
-   w    = 1 in conventional mode, 0 otherwise
    kp   = acq_kp_shift if acq else min(15, trk_kp_shift + g)
-   ki   = acq_ki_shift if acq else clamp(trk_ki_shift + 2 * g - w, 0, 15)
+   ki   = acq_ki_shift if acq else min(15, trk_ki_shift + 2 * g)
    T(q) = clamp(nco_step + floor(I / 256) + floor(E' * 2^14 / 2^kp),
                 2^22, 2^24 - 1)
    I    = I if hold else clamp(I + floor(E' * 2^16 / 2^ki), -2^29, 2^29 - 1)
@@ -1700,21 +1699,6 @@ The detector gain on the 2T preamble is about ten times its gain on random
 data, so the acquisition shifts are chosen for the preamble and the
 tracking shifts for data. The reset values are ``kp`` 7 and ``ki`` 7 in
 acquisition, ``kp`` 6 and ``ki`` 7 in tracking and 96 clocks of acquisition.
-
-In conventional mode the integral shift is one smaller in every tracking
-gear (``w``), which doubles the integral gain. The conventional detector is
-the weakest on data. With the strong-sample rule its slope is about 36 per
-sample of phase error and clock, against a noise of 36 per clock. The first
-sector of a read has to learn the frequency offset on data, because the
-preamble is too short for it (see the next section). At 0.1% offset the
-phase drifts by 0.004 samples per clock and runs past half a bit within
-about 150 clocks, unless the integrator has learned the offset by then. With
-the shifts as programmed the integrator learns too slowly, and the phase
-overshoots past half a bit in some sectors, after which the loop slips for
-the rest of the sector. Doubling the integral gain raises the natural
-frequency by 40%. We leave the proportional gain alone, because doubling it
-as well raised the bit errors of a 1,500-column conventional sector at 24 dB
-and no offset from 69 to 88 in 1,483 bits.
 
 Frequency carried between sectors
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1765,11 +1749,8 @@ per sample of phase error and clock, against a noise of 36 per clock. The
 tracking loop then pulls a 0.1% offset in only slowly, and in some sectors
 the phase runs past half a sample first. A sector that takes the learned
 frequency over starts with the drift already cancelled. The first sector of
-a read learns the offset from zero, which in conventional mode takes the
-doubled integral gain of the previous section. Even with it, a long
-conventional sector at the start of a read can still slip at 0.1% offset
-when its phase drifts to about half a bit from lock on data, where the
-detector has no slope, before the integrator has learned the offset.
+a read still learns the offset from zero, so a long conventional sector at
+the start of a read can still lose lock at 0.1% offset.
 
 Sync-mark search
 ~~~~~~~~~~~~~~~~

@@ -346,26 +346,14 @@ outside either bound. Both limits are rounded to whole errors.
      - 81
 
 The float model loses lock in three of the four conventional sectors at
--0.1%. With the doubled conventional integral gain the same run keeps six
-of the eight float sectors in lock (two at -0.1% still lose it), and the
-limits above are kept. In the testbench one of the eight conventional
-entries (seed 31) still slips, and it is listed as a known issue in
+-0.1%. In the testbench two of the eight conventional entries (seeds 31
+and 36) lose lock, and they are listed as known issues in
 ``dv/run_tests.py`` until the timing loop is fixed. The
 erased columns (0.5 to 1.3% of every clean sector, see the known issues)
 count as columns without errors, as in the testbench.
 
 The figures come from ``python3 dv/model/srdc_float.py --clean --snr 30
 --freq 0.001 -0.001 --columns 32768 --sectors 4``.
-
-The lock study (``python3 dv/model/lock_study.py``) runs fresh 32,768-column
-sectors on a plant of its own, eight seeds for each mode and sign of a 0.1%
-offset at 30 dB (48 sectors), each starting 82 samples into a 256-column
-preamble at a start phase set by the seed. It counts a sector as held when
-the mark is found and the recovered phase never crosses half a bit against
-the written grid after the mark. ``--float`` runs the float front end,
-``--snr`` changes the SNR and ``--carried`` starts from a learned integrator.
-All 48 sectors hold lock with the bit-exact front end, and all 16
-conventional sectors also hold at 24 dB and with the float front end.
 
 Fixed-point loss
 ----------------

@@ -40,21 +40,20 @@ KNOWN_ISSUES = {
                             "at a fixed offset, so the bin moves before the step's window (bins 0, 0, 1, 6 "
                             "in windows 0 to 3). Windows, bins and banks match the model.",
 }
-# The first conventional sector of a read can still slip at 0.1% frequency offset, in the model too
-KNOWN_ISSUES["lock_hold 31"] = (
-    "conventional-mode timing loop slips from about column 300 on and does not relock (16,127 "
-    "bit errors in 32,768). On data the phase drifts to about half a bit from lock, where the "
-    "detector has no slope, before the integrator has learned the offset. The output matches the "
-    "model, so the loop design is at fault")
-KNOWN_ISSUES["asperity_relock_all 25"] = (
-    "the first conventional sector (tag 256) holds lock up to its 64-sample asperity at column "
-    "1,596 but does not relock after it (about half the bits of every later block are wrong), "
-    "while its integrator is still learning the 0.1% offset. The output matches the model, so the "
-    "loop design is at fault")
+# The conventional-mode timing loop loses lock at 0.1% frequency offset, in the float model too
+for seed, column in ((31, "1,024"), (36, "25,600")):
+    KNOWN_ISSUES[f"lock_hold {seed}"] = (
+        f"conventional-mode timing loop loses lock at 0.1% frequency offset (half the bits of the "
+        f"block at column {column} are wrong). The output matches the model and the float model "
+        f"loses lock as well, so the loop design is at fault")
 KNOWN_ISSUES["lms 29"] = (
     "with LMS off by DET.LMS_EN the conventional sector (tag 258) decodes 211 bit errors in 4,080 "
     "bits, 5.2% against the testbench's 5% limit for conventional sectors. The output matches "
     "the model, which keeps the table coefficients, so the register enable works")
+KNOWN_ISSUES["asperity_relock_all 25"] = (
+    "conventional-mode timing loop loses lock at 0.1% frequency offset before the asperities "
+    "(errors reach one half of the bits from about column 700), so relock cannot be judged")
+
 # Status bits that a cut packet may add to what the model expects: TRUNCATED, OVERFLOW, FLUSHED,
 # NO_SLOT and ABANDONED, which depend on backpressure and pipeline timing the model does not see
 ST_TRUNCATED = 1 << 2

@@ -136,6 +136,7 @@ module srdc_timing_loop
   end
 
   always_ff @(posedge clk_i) begin
+    term_q  <= term_d;
     term1_q <= term1_d;
   end
 
@@ -148,12 +149,15 @@ module srdc_timing_loop
   logic signed [IntegW+1:0] integ_shifted, integ_step;
 
   logic signed [ErrW:0] term_total;
+  logic [SamplesPerClk-1:0] drop_q;
 
   // Both readers' terms are halved together, so the error keeps the scale of one reader
   always_comb begin
     term_total = '0;
     for (int j = 0; j < SamplesPerClk; j++) begin
-      term_total += (ErrW + 1)'(term_q[j]);
+      if (!drop_q[j]) begin
+        term_total += (ErrW + 1)'(term_q[j]);
+      end
       term_total += (ErrW + 1)'(term1_q[j]);
     end
   end
@@ -176,14 +180,12 @@ module srdc_timing_loop
   assign gear1_next = idx_next >= (RunW'(cfg_i.acq_len) << Gear1Shift);
   assign gear2_next = idx_next >= (RunW'(cfg_i.acq_len) << Gear2Shift);
 
-  // The conventional detector has the least gain on data, so its integral shift is one smaller
   always_comb begin
-    logic [4:0] kp_sum, ki_sum, ki_wide;
-    kp_sum  = 5'(cfg_i.trk_kp_shift) + 5'(gear1_next) + 5'(gear2_next);
-    ki_sum  = 5'(cfg_i.trk_ki_shift) + (5'(gear1_next) << 1) + (5'(gear2_next) << 1);
-    ki_wide = (conv_i && ki_sum != '0) ? ki_sum - 5'd1 : ki_sum;
-    trk_kp  = kp_sum[4] ? 4'd15 : kp_sum[3:0];
-    trk_ki  = ki_wide[4] ? 4'd15 : ki_wide[3:0];
+    logic [4:0] kp_sum, ki_sum;
+    kp_sum = 5'(cfg_i.trk_kp_shift) + 5'(gear1_next) + 5'(gear2_next);
+    ki_sum = 5'(cfg_i.trk_ki_shift) + (5'(gear1_next) << 1) + (5'(gear2_next) << 1);
+    trk_kp = kp_sum[4] ? 4'd15 : kp_sum[3:0];
+    trk_ki = ki_sum[4] ? 4'd15 : ki_sum[3:0];
   end
 
   assign kp_next = acq_next ? cfg_i.acq_kp_shift : trk_kp;
@@ -208,12 +210,9 @@ module srdc_timing_loop
   // In conventional mode the terms of samples near zero carry most of the detector noise,
   // because their slicer decisions are often wrong. Once acquisition is over we drop every
   // term with a sample below half the slicer level. The preamble is acquired without this
-  // gate, because near the wrong phase it would drop the terms that pull the loop in. The
-  // terms are cleared as they are registered, which keeps the mask out of the error clock.
+  // gate, because near the wrong phase it would drop the terms that pull the loop in.
   always_ff @(posedge clk_i) begin
-    for (int j = 0; j < SamplesPerClk; j++) begin
-      term_q[j] <= (conv_i && !acq_next && weak_d[j]) ? '0 : term_d[j];
-    end
+    drop_q <= (conv_i && !acq_next) ? weak_d : '0;
   end
 
   assign prop_term = (SumW'(err_use) <<< PropScale) >>> kp_shift_q;

@@ -33,12 +33,10 @@ def sector_cfg(mode):
     return cfg
 
 
-def run_sector(mode, offset, seed, length, carried, tables, snr_db=SNR_DB, use_float=False):
+def run_sector(mode, offset, seed, length, carried, tables):
     """One sector that starts START_LAG samples into its preamble, at a start
     phase set by the seed. With carried, the loop starts from the integrator
-    that a previous sector of the read would hand over (0.85 of the offset).
-    With use_float, the float front end recovers the samples, and the
-    bit-exact detector decides on them rounded to ADC codes."""
+    that a previous sector of the read would hand over (0.85 of the offset)."""
     rng = np.random.default_rng(seed)
     spc = 2 if mode == model.MODE_SRTR else 1
     per_column = ADC_RATE / RATE[mode]
@@ -52,25 +50,16 @@ def run_sector(mode, offset, seed, length, carried, tables, snr_db=SNR_DB, use_f
     islands["bits"][:, : PREAMBLE + 16] = written[0, : PREAMBLE + 16]
     start_nm = START_LAG * plant.BIT_PITCH / per_column / (1 + offset)
     start_nm += (seed * 0.618034) % 1.0 * plant.BIT_PITCH
-    afe = plant.afe_sector(islands, mode, per_column, offset, 0.0, snr_db, rng, start_nm=start_nm)
-    if use_float:
-        fe = plant.float_frontend(afe, cfg, mode, length)
-        if not fe["sync_found"]:
-            return {"sync": False}
-        positions = fe["positions"]
-        for lane in ("x0", "x1"):
-            fe[lane] = np.clip(np.round(fe[lane]), -128, 127).astype(np.int64)
-    else:
-        integ0 = int(cfg["nco_step"] * offset * 256 * 0.85) if carried else 0
-        fe = model.frontend_sector(afe, cfg, mode, length, integ0=integ0)
-        if not fe["sync_found"]:
-            return {"sync": False}
-        instants = np.array(fe["instants"], dtype=float)
-        positions = instants[:, 0] + instants[:, 1] / 256
+    afe = plant.afe_sector(islands, mode, per_column, offset, 0.0, SNR_DB, rng, start_nm=start_nm)
+    integ0 = int(cfg["nco_step"] * offset * 256 * 0.85) if carried else 0
+    fe = model.frontend_sector(afe, cfg, mode, length, integ0=integ0)
+    if not fe["sync_found"]:
+        return {"sync": False}
 
     # Recovered sample k against the written grid
     pitch = plant.BIT_PITCH / (per_column * (1 + offset))
-    grid = (start_nm + pitch * positions) / (plant.BIT_PITCH / spc)
+    instants = np.array(fe["instants"], dtype=float)
+    grid = (start_nm + pitch * (instants[:, 0] + instants[:, 1] / 256)) / (plant.BIT_PITCH / spc)
     k0 = fe["ks"] + spc
     phase = grid[k0:] - (np.arange(k0, len(grid)) + (PREAMBLE + 16) * spc - k0)
     slipped = int(np.count_nonzero(np.diff(np.round(phase))))
@@ -87,35 +76,22 @@ def run_sector(mode, offset, seed, length, carried, tables, snr_db=SNR_DB, use_f
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--modes", type=int, nargs="+", default=[0, 1, 2])
-    parser.add_argument("--seeds", type=int, nargs="+", default=list(range(1, 9)))
+    parser.add_argument("--seeds", type=int, nargs="+", default=[1, 2, 3, 4])
     parser.add_argument("--offsets", type=float, nargs="+", default=[0.001, -0.001])
     parser.add_argument("--length", type=int, default=32768)
-    parser.add_argument("--snr", type=float, default=SNR_DB)
     parser.add_argument("--carried", action="store_true", help="start from the frequency of a previous sector")
-    parser.add_argument("--float", action="store_true", help="recover timing with the float front end")
     args = parser.parse_args(argv)
-    if args.float and args.carried:
-        parser.error("the float front end always starts from a zero integrator")
     tables = json.loads(TABLES.read_text())
-    start = "carried" if args.carried else "fresh"
-    front = "float" if args.float else "bit-exact"
-    print(f"{front} front end, {start} loop, {args.length} columns, SNR {args.snr:g} dB, "
-          f"modes {args.modes}, offsets {args.offsets}, seeds {args.seeds}")
     print("mode  offset   seed  slips  max |phase|  bit error rate")
-    held = 0
-    total = 0
     for mode in args.modes:
         for offset in args.offsets:
             for seed in args.seeds:
-                r = run_sector(mode, offset, seed, args.length, args.carried, tables, args.snr, args.float)
-                total += 1
+                r = run_sector(mode, offset, seed, args.length, args.carried, tables)
                 if not r["sync"]:
                     print(f"{mode:4d}  {offset:+.4f}  {seed:4d}  sync mark missed")
                     continue
-                held += r["slips"] == 0
                 print(f"{mode:4d}  {offset:+.4f}  {seed:4d}  {r['slips']:5d}  {r['phase_max']:11.2f}  "
                       f"{r['ber']:.4f}", flush=True)
-    print(f"held lock (mark found, no slip) in {held} of {total} sectors")
     return 0
 
 

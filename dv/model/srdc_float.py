@@ -458,8 +458,7 @@ def float_frontend(afe, cfg, mode, length, fixed=()):
 
     fixed names stages of FE_STAGES that run bit-exact instead. With all
     three the result matches model.frontend_sector. Returns the lane columns
-    -8 .. L-1, their erasure flags, whether the mark was found and the
-    position of every recovered instant in ADC samples.
+    -8 .. L-1, their erasure flags and whether the mark was found.
     """
     mode = model.norm_mode(mode)
     srtr = mode == MODE_SRTR
@@ -479,7 +478,6 @@ def float_frontend(afe, cfg, mode, length, fixed=()):
     f = [[], []]
     bits = []
     clock_of = []
-    positions = []
     errors = {}
     frozen_at = {}
     phase = 0 if exact_loop else 0.0
@@ -496,8 +494,11 @@ def float_frontend(afe, cfg, mode, length, fixed=()):
         # Loop filter
         late = q - model.LOOP_DELAY
         err = errors[late] if late >= 0 and not frozen_at[late] else 0
+        acq = late < cfg["acq_len"]
         hold = late < cfg["acq_len"] // 2
-        kp, ki = model.loop_shifts(cfg, mode, late)
+        gear = 0 if late < 8 * cfg["acq_len"] else 1 if late < 32 * cfg["acq_len"] else 2
+        kp = cfg["acq_kp_shift"] if acq else min(15, cfg["trk_kp_shift"] + gear)
+        ki = cfg["acq_ki_shift"] if acq else min(15, cfg["trk_ki_shift"] + 2 * gear)
         if exact_loop:
             step = cfg["nco_step"] + (integ >> 8) + ((err << 14) >> kp)
             step = min(model.PHASE_WRAP - 1, max(model.PHASE_ONE, step))
@@ -546,7 +547,6 @@ def float_frontend(afe, cfg, mode, length, fixed=()):
             f[1].append(f1)
             bits.append(1 if y0 >= 0 else 0)
             clock_of.append(q)
-            positions.append(n + (frac / 256 if exact_loop else frac))
             if k > 0:
                 total += model.mm_error(y, k, dual, gated)
             frozen |= f0 or (dual and f1)
@@ -584,8 +584,7 @@ def float_frontend(afe, cfg, mode, length, fixed=()):
             if k >= 0:
                 lanes[lane, i] = y[reader][k]
                 erase[i] |= f[reader][k]
-    return {"sync_found": True, "ks": ks, "length": length, "x0": lanes[0], "x1": lanes[1], "erase": erase,
-            "positions": np.array(positions)}
+    return {"sync_found": True, "ks": ks, "length": length, "x0": lanes[0], "x1": lanes[1], "erase": erase}
 
 
 # Fixed-point loss

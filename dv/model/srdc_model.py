@@ -779,19 +779,6 @@ def sync_word(bits, k, srtr):
     return word
 
 
-def loop_shifts(cfg, mode, since):
-    """Proportional and integral shifts of the timing loop for the error of
-    clock since (counted from the run start)."""
-    if since < cfg["acq_len"]:
-        return cfg["acq_kp_shift"], cfg["acq_ki_shift"]
-    gear = 0 if since < 8 * cfg["acq_len"] else 1 if since < 32 * cfg["acq_len"] else 2
-    # The conventional detector is weaker on data, so its integral gain is twice as wide
-    wide = 1 if mode == MODE_CONV else 0
-    kp = min(15, cfg["trk_kp_shift"] + gear)
-    ki = min(15, max(0, cfg["trk_ki_shift"] + 2 * gear - wide))
-    return kp, ki
-
-
 def carry_integ(fe, next_run):
     """Loop integrator that a run starting in sector clock next_run (of the
     sector fe) takes over and whether it was learned at the run's nco_step,
@@ -872,8 +859,11 @@ def frontend_sector(afe, cfg, mode, length, qv=0, qa=None, integ0=0, carried=Fal
         late = q - LOOP_DELAY
         err = errors[late] if late >= qv and not frozen_t[late] else 0
         since = late - qv
+        acq = since < cfg["acq_len"]
         hold = since < cfg["acq_len"] // 2
-        kp, ki = loop_shifts(cfg, mode, since)
+        gear = 0 if since < 8 * cfg["acq_len"] else 1 if since < 32 * cfg["acq_len"] else 2
+        kp = cfg["acq_kp_shift"] if acq else min(15, cfg["trk_kp_shift"] + gear)
+        ki = cfg["acq_ki_shift"] if acq else min(15, cfg["trk_ki_shift"] + 2 * gear)
         # The NCO runs at nco_step alone until the first error arrives, also with a carried integrator
         prop = (err << 14) >> kp
         step = cfg["nco_step"] + ((integ >> 8) if late >= qv else 0) + prop

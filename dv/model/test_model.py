@@ -628,38 +628,20 @@ def test_integrator_runs_from_the_start_when_acquisition_is_one_clock():
     assert out["steps"][q + 1] == loop_step(cfg, out, q + 1, integ, 10)
 
 
-@pytest.mark.parametrize("mode", [0, 2])
-def test_tracking_gears_narrow_the_loop(mode):
+def test_tracking_gears_narrow_the_loop():
     # With acq_len 2 the gears change at error clocks 16 and 64
     rng = np.random.default_rng(15)
     x0 = rng.integers(-60, 61, 4 * 130)
-    x1 = rng.integers(-60, 61, 4 * 130)
     cfg = quiet_cfg(acq_len=2, acq_kp_shift=8, acq_ki_shift=6, trk_kp_shift=9, trk_ki_shift=8, nco_step=0x4CCCCD, preamble_len=0, sync_win_start=64, sync_win_len=16)
-    out = model.frontend_sector(afe_from_samples(x0, x1), cfg, mode, 400)
+    out = model.frontend_sector(afe_from_samples(x0), cfg, 0, 400)
     assert out["qe"] > model.LOOP_DELAY + 70
-    wide = 1 if mode == 0 else 0
     integ = 0
     for q in sorted(out["steps"]):
         since = q - model.LOOP_DELAY
         kp, ki = (8, 6) if since < 2 else (9, 8) if since < 16 else (10, 10) if since < 64 else (11, 12)
-        if since >= 2:
-            ki -= wide
         assert out["steps"][q] == loop_step(cfg, out, q, integ, kp)
         if since >= 1 and not out["frozen"][since]:
             integ += (out["errors"][since] << 16) >> ki
-
-
-def test_conventional_integral_shift_saturates():
-    low = dict(model.FE_RESET, trk_kp_shift=0, trk_ki_shift=1)
-    # acq_len 96 puts the gears at 768 and 3072
-    assert model.loop_shifts(low, model.MODE_CONV, 96) == (0, 0)
-    assert model.loop_shifts(low, model.MODE_CONV, 768) == (1, 2)
-    assert model.loop_shifts(low, model.MODE_CONV, 3072) == (2, 4)
-    assert model.loop_shifts(low, model.MODE_SRTR, 767) == (0, 1)
-    high = dict(model.FE_RESET, trk_kp_shift=15, trk_ki_shift=15)
-    assert model.loop_shifts(high, model.MODE_CONV, 96) == (15, 14)
-    assert model.loop_shifts(high, model.MODE_CONV, 3072) == (15, 15)
-    assert model.loop_shifts(high, model.MODE_CONV, 95) == (7, 7)
 
 
 def test_dual_detector_takes_a_quarter_of_the_other_reader():
