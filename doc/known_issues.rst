@@ -58,22 +58,25 @@ Targets missed or not measured
        the two energies differ by only about 3% over the bank range. Windows,
        bins and banks match the model in every run.
    * - Timing lock, first sector of a read
-     - The conventional tracking integral gain is doubled, and 48 of 48
-       fresh 32,768-column model sectors over both signs and all modes hold
-       lock (``python3 dv/model/lock_study.py``, 30 dB). In the testbench
-       ``lock_hold`` seed 31 still slips from about column 300 on and does
-       not relock: on data its phase drifts to about half a bit from lock
-       before the integrator has learned the 0.1% offset. 7 of 8
-       conventional entries hold, and every SRTR and dual-reader entry
-       holds. An initial frequency or phase estimate from the preamble is
-       the likely fix and is not built.
+     - The loop frequency is carried between the sectors of a read, so
+       ``throughput`` seeds 17, 18, 25 and 26 hold lock in every sector. The
+       first sector of a read still learns a 0.1% offset from zero, and in
+       conventional mode it can lose lock: ``lock_hold`` seeds 31 and 36 fail
+       (6 of 8 conventional entries hold, every SRTR and dual-reader entry
+       holds), and 4 of 24 fresh 32,768-column model sectors lose lock
+       (``python3 dv/model/lock_study.py``). The float model loses lock in
+       the same sectors, so the loop design is at fault.
+       A doubled conventional integral gain holds every fresh model sector
+       and ``lock_hold`` seed 36, but lifts the conventional sector of
+       ``lms`` seed 25 over the testbench's 5% limit, so it is not used. An
+       initial frequency or phase estimate from the preamble is the likely
+       fix and is not built.
    * - Asperity relock within 512 columns
      - Met in SRTR mode (0 columns after the erased run in all three cases of
        ``asperity_relock_all``, 18 dB, 0.1% offset) and in dual-reader mode
-       (0, 64 and 0 columns). In conventional mode (seed 25) the first
-       sector holds lock up to its 64-sample asperity at column 1,596 but
-       does not relock after it, while its integrator is still learning the
-       offset. The two later conventional sectors relock at 0 columns.
+       (0, 64 and 0 columns, the last after a 256-sample asperity at column
+       0). Conventional mode loses lock before its asperities (seed 25), so
+       relock cannot be judged there.
    * - Fixed-point loss on the whole chain
      - On column-synchronous samples the loss is -0.07 dB at BER 1e-3
        (``make fxloss``). From ADC samples through the whole chain at 0.1%
@@ -120,12 +123,11 @@ do not fail the run.
 
    * - Test
      - Reason
-   * - ``lock_hold`` seed 31 (``make test-top``)
+   * - ``lock_hold`` seeds 31 and 36 (``make test-top``)
      - The first conventional sector of a read loses lock at 0.1% offset, see
        above.
    * - ``asperity_relock_all`` seed 25 (``make test-top``)
-     - The first conventional sector does not relock after its asperity, see
-       above.
+     - Conventional lock, see above.
    * - ``offset_track`` seeds 27 and 28, ``offset_track_srtr`` seeds 63 and
        64 (``make test-top``, ``make test-long``)
      - Offset tracking, see above.
