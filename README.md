@@ -107,7 +107,7 @@ placement, at the slow ASAP7 corner with ideal wires.
 | Target | Requirement | Measured | Target that measured it |
 | --- | --- | --- | --- |
 | Throughput, 16 back-to-back 4 KiB sectors, all modes, 0.1% offset, ready dropped 10% | no sample lost, no overflow, bit-exact | all sectors complete, no overflow, bit-exact with the model, every sector within the testbench's bit-error limits on seeds 17, 18, 25 and 26 (conventional 4.0% to 4.1%, SRTR 5.0% to 5.3%, dual-reader 1.0%) | `make test-top`, seeds 18, 25 and 26 in `make test-long` |
-| Latency, last sample to LLR | at most 1,800 clocks | 1,142 clocks worst in `throughput`, 1,174 worst over the tests that check it (the tests that hold ready low on purpose do not) | `make test-top` |
+| Latency, last sample to LLR | at most 1,800 clocks | 1,140 clocks worst in `throughput`, 1,174 worst over the tests that check it (the tests that hold ready low on purpose do not) | `make test-top` |
 | Fixed-point loss at BER 1e-3, dual-reader | at most 0.3 dB | -0.07 dB (22.61 dB against 22.68 dB) on column-synchronous samples; the whole chain from ADC samples at 0.1% offset does not reach 1e-3 in either model (floor near 1%), 0.00 dB apart at BER 2e-2 | `make fxloss` |
 | Offset tracking, one bin in 2,048 columns | 95% of 200 steps | missed: dual-reader RTL 43.5% of 200 steps at random step columns, SRTR RTL 2.0%; float study 97.5% dual-reader with ideal sampling, 45.5% with the fixed-point front end | `make test-long` (`offset_track` seed 28, `offset_track_srtr` seed 64), `make offset-study` |
 | Timing lock, 32,768-column sectors at +/-0.1% | the float model's error level | SRTR 8 of 8, dual-reader 8 of 8, conventional 6 of 8 (the first sector of a read can lose lock) | `make test-top` (`lock_hold`) |
@@ -115,10 +115,10 @@ placement, at the slow ASAP7 corner with ideal wires.
 | Loop slips | clean sectors count none, a forced slip counts | 0 in 28 clean carried sectors (peak 0.18 of a recovered sample against a threshold of 0.27), 8 of 8 forced 0.55-column jumps counted | `make slip-study`, `make test-top` (`slip`) |
 | LMS, dual-reader 18 dB, head between bins | does not raise the bit-error rate | 7.29e-3 to 7.17e-3 half a bin off, 1.01e-2 to 9.10e-3 six and a half bins off (131,072 bits per point) | `make lms-study` |
 | Empty-sector flood behind a held output | every packet once, in order, with its status | 55 packets (47 slotless) in order with their records, descriptor port closed at 32 in flight | `make test-top` (`empty_flood`) |
-| RTL coverage | 90% of lines and branches, every cover point | 99.3% of line points (814 of 820), 98.6% of branch points (826 of 838), 39 of 39 cover points | `make coverage` |
+| RTL coverage | 90% of lines and branches, every cover point | 99.8% of line points (832 of 834), 99.0% of branch points (853 of 862), 39 of 39 test-plan cover points, from the runs of `make test` | `make test`, then `make coverage` |
 | Layout | every net routed, no DRC violation, no negative setup or hold slack at both corners | ingress and reassembly routed with 0 DRC, setup +124.6 and +235.7 ps, hold +16.7 and +7.2 ps at the slow corner, positive at the fast corner, reset recovery and removal positive; the other units are not laid out, and the engines, FIR and front end do not fit this machine's memory (missed) | `make pnr` |
 | Mutants | 30 one-line faults, at most two waived | 62 rows: 53 killed, 5 proved equivalent by proofs that `make formal` runs, none waived, 4 survivors listed as known issues | `make mutants` |
-| Formal proofs | every proof passes | 20 of 20 runs as expected (each proof passes, each control fails) | `make formal` |
+| Formal proofs | every proof passes | 31 of 31 runs as expected (each proof passes, each control fails), the equivalence proofs of the five proved mutants included | `make formal` |
 | Clock | 600 MHz | missed: the whole design as it stood before the estimator rework and the review fixes has -163.1 ps worst slack on 681 endpoints, in the estimator's decision sums and the elastic buffer's write side, ACS loop and decision to candidates positive; every unit alone meets it, the thinnest being the front end +14.8 ps, the engine +17.4 ps and the FIR +18.3 ps | `make synth`, the units with `SRDC_TOP` and `SRDC_FILELIST` set |
 | Size | | whole design 1.21 M cells and 190,300 um2 with its RAM macros, each engine about 186,000 cells, the FIR 139,000, the front end 76,000 | `make synth` |
 
