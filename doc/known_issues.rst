@@ -240,10 +240,12 @@ Weaknesses
        packets as prefixes, and ``OVERRUN`` packets by tag, status and column
        count only.
    * - CI time
-     - ``.ci/run`` took 76 minutes on a clean clone on an 8-core machine,
-       against the half hour it aims at. The top-level suite runs twice, once
-       in ``make test`` and once in the coverage build of ``make coverage``,
-       and every top-level test also runs the Python model.
+     - ``.ci/run`` took 71 minutes on a clean clone on an 8-core machine,
+       against the 45 minutes it aims at, although the top-level suite now
+       runs once. The unit testbenches run one after another with coverage
+       builds (about 20 minutes), the top-level suite with every core takes
+       about 15, and ``make mutants`` about 35, because each of its 62 rows
+       rebuilds a unit testbench and runs it at most three at a time.
    * - Macro behaviour
      - The RAM wrappers assume the ASAP7 macros hold their read data across
        write and idle cycles and use active-high enables. The Liberty files
