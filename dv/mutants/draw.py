@@ -291,6 +291,50 @@ def candidates(path):
             yield number, "control" if control else "data", options
 
 
+FRAGMENT = re.compile(r"^(\s*)((?:&&|\|\||[A-Za-z_]\w*\s*:)\s*)?(.*?)\s*(;|,)?\s*$")
+
+
+def line_options(path, number):
+    """Operators that apply to one named line, a statement or one line of a longer statement."""
+    for found, kind, options in candidates(path):
+        if found == number:
+            return kind, options
+    with open(os.path.join(ROOT, path)) as f:
+        text = f.read().split("\n")[number - 1]
+    # One line of a statement that goes on over several lines
+    indent, head, expr, tail = FRAGMENT.match(text).groups()
+    if not expr or "//" in text or expr.count("(") != expr.count(")"):
+        return None, {}
+    options = {}
+    for op in OPERATORS:
+        new = mutate(op, expr, "", False)
+        if new is not None and new.strip() != expr.strip():
+            options[op] = f"{indent}{head or ''}{new}{tail or ''}"
+    return "control" if CONTROL_NAME.search(text) else "data", options
+
+
+def named_rows(places, enabled, directory):
+    """Rows on the lines that implement a feature, each given as unit:file:line:operator."""
+    rows = []
+    for place in places:
+        unit, path, number, op = place.split(":")
+        if unit not in UNITS or os.path.basename(path) not in UNITS[unit]["files"]:
+            raise SystemExit(f"{place}: the file is not one of unit {unit}")
+        kind, options = line_options(path, int(number))
+        if op not in options:
+            raise SystemExit(f"{place}: {op} does not apply, only {', '.join(options) or 'nothing'}")
+        if not builds(unit, path, int(number), options[op], directory):
+            raise SystemExit(f"{place}: {op} does not build")
+        with open(os.path.join(ROOT, path)) as f:
+            old = f.read().split("\n")[int(number) - 1]
+        rows.append({
+            "unit": unit, "file": path, "line": number, "kind": kind, "operator": op,
+            "old": old.strip(), "new": options[op].strip(), "test": UNITS[unit]["test"],
+            "status": "enabled" if unit in enabled else "waiting", "result": "-", "reason": "-",
+        })
+    return rows
+
+
 def random_source(seed, directory):
     """A fixed byte stream for shuf, so that every draw with the same seed is the same draw."""
     path = os.path.join(directory, "random")
@@ -356,6 +400,8 @@ def main():
     parser.add_argument("--add", action="store_true", help="add rows to the existing table")
     parser.add_argument("--enabled", default="", help="comma-separated units whose own tests pass")
     parser.add_argument("--units", default="", help="comma-separated units to draw from (default: all)")
+    parser.add_argument("--at", nargs="*", default=[], metavar="UNIT:FILE:LINE:OPERATOR",
+                        help="add rows on these lines instead of drawing, for lines that carry one feature")
     args = parser.parse_args()
 
     rows = []
@@ -391,6 +437,15 @@ def main():
 
     new_rows = []
     with tempfile.TemporaryDirectory() as directory:
+        if args.at:
+            if not args.add:
+                print("rows on named lines go into the existing table (use --add)")
+                return 1
+            new_rows = named_rows(args.at, enabled, directory)
+            if any((r["file"], r["old"]) in taken for r in new_rows):
+                print("a named line already has a row")
+                return 1
+            args.count = 0
         source = random_source(args.seed, directory)
         for kind, want in (("control", args.count // 2), ("data", args.count - args.count // 2)):
             picked = 0
