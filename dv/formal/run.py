@@ -31,7 +31,7 @@ PROOFS = {
 }
 
 # Rows of the mutant table proved equivalent by prove.py. Every waived or proved row must be here.
-WAIVERS = ["M13", "M28", "M33", "M34", "M41"]
+WAIVERS = ["M13", "M28", "M33", "M34", "M41", "M54", "M56", "M60", "M62"]
 
 # Wrappers linted by Verilator with their concurrent assertions, and the RTL each one needs
 WRAPPERS = {

@@ -21,16 +21,7 @@ MAX_JOBS = 3
 MAX_WAIVED = 2
 # Survivors listed as known issues, with the reason. They do not fail the run but stay survivors in the
 # table.
-KNOWN_SURVIVORS = {
-    "M54": "likely equivalent, not proved: run_clk_q differs only until the first live clock, which is a "
-           "first_q clock that ignores it, and before that it only moves the gear flags of a loop that is not live",
-    "M56": "likely equivalent, not proved: the stray slip pulse after reset reaches the column assembly while "
-           "no sector is open, and it passes slips only for an open sector",
-    "M60": "likely equivalent, not proved: ld_copy_q is read only while ld_busy_q is set, which resets low, and "
-           "the clock that sets ld_busy_q also loads ld_copy_q",
-    "M62": "not analysed: a set first-beat decision term survives the estimator's unit testbench, and whether "
-           "it can reach a window sum has not been worked out",
-}
+KNOWN_SURVIVORS = {}
 # A row marked proved survives by design: dv/mutants/equiv/prove.py proves it equivalent, and make formal
 # runs that proof. Such a row is not a waiver and does not count against MAX_WAIVED.
 SURVIVING_STATUS = ("waived", "proved")

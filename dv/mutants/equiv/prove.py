@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
-"""Prove surviving mutants equivalent with SymbiYosys (M13, M28, M33, M34 and M41)."""
+"""Prove surviving mutants equivalent with SymbiYosys."""
 
 import argparse
 import os
 import pathlib
+import re
 import shutil
 import subprocess
 import sys
@@ -93,6 +94,161 @@ def lms_prepare(row):
     (WORK / f"srdc_eq_lms_{row['id'].lower()}.sv").write_text("\n".join(lines))
 
 
+def check_reads(row, path, reads):
+    """Stop unless every line of path that names a signal is one the proof's argument covers."""
+    lines = (ROOT / path).read_text().split("\n")
+    for name, expected in reads.items():
+        pattern = re.compile(rf"\b{re.escape(name)}\b")
+        found = [line.strip() for line in lines if pattern.search(line.split("//")[0])]
+        if found != expected:
+            extra = [line for line in found if line not in expected] or [line for line in expected if line not in found]
+            sys.exit(f"{row['id']}: the lines of {path} that name {name} are no longer those the proof "
+                     f"covers, first difference: '{extra[0] if extra else 'order'}'")
+
+
+def est_prepare(row):
+    """Copy the estimator with the mutant, or the control fault, and the read checks in front of its endmodule."""
+    check_reads(row, row["file"], EST_READS[row["id"]])
+    lines = (ROOT / row["file"]).read_text().split("\n")
+    name = row["id"].lower()
+    copies = {name: (mutant_line(row, lines), row["new"])}
+    if row["id"] == "M62":
+        # The same fault on the first step's column 4j-1 reaches a product, so the check must fail
+        control = "e_dec[1] = e_first_q ? '0 : e_prev_q[1];"
+        copies[name + "_control"] = (only_line(lines, control), control.replace("'0", "'1", 1))
+    for copy, (index, new) in copies.items():
+        text = list(lines)
+        replace_line(text, index, new)
+        text.insert(only_line(text, "endmodule"), '`include "est_reads.svh"')
+        (WORK / f"srdc_offset_est_{copy}.sv").write_text("\n".join(text))
+
+
+def loop_prepare(row):
+    """Write the mutant copy of the timing loop under its own module name."""
+    lines = (ROOT / row["file"]).read_text().split("\n")
+    replace_line(lines, mutant_line(row, lines), row["new"])
+    lines[only_line(lines, "module srdc_timing_loop")] = "module srdc_timing_loop_mutant"
+    (WORK / f"srdc_timing_loop_{row['id'].lower()}.sv").write_text("\n".join(lines))
+
+
+def instance_ports(lines, header):
+    """The port connections of one instance, as port name to connected text."""
+    start = only_line(lines, header)
+    ports = {}
+    for line in lines[start + 1:]:
+        match = re.match(r"\s*\.(\w+)\s*\((.*)\),?\s*$", line)
+        if not match:
+            break
+        ports[match.group(1)] = match.group(2).strip()
+    return ports
+
+
+def slip_prepare(row):
+    """Copy the column assembly with the stray-slip check, after checking how the slip gets there."""
+    for path, reads in SLIP_READS.items():
+        check_reads(row, path, reads)
+    loop = (ROOT / row["file"]).read_text().split("\n")
+    timing = (ROOT / "rtl" / "srdc_timing.sv").read_text().split("\n")
+    assembly = (ROOT / "rtl" / "srdc_col_assembly.sv").read_text().split("\n")
+
+    # Both units share the reset and the flush
+    for header in ("srdc_timing_loop u_loop (", "srdc_col_assembly u_asm ("):
+        ports = instance_ports(timing, header)
+        if ports.get("rst_ni") != "rst_ni" or ports.get("flush_i") != "flush_i":
+            sys.exit(f"{row['id']}: {header.split()[1]} no longer takes rst_ni and flush_i of srdc_timing")
+
+    # Which of the two clears of slip_o the mutant replaces
+    index = mutant_line(row, loop)
+    branch = next(line.strip() for line in reversed(loop[:index]) if "if (" in line)
+    if branch not in ("if (!rst_ni) begin", "end else if (flush_i) begin"):
+        sys.exit(f"{row['id']}: the mutated line sits under '{branch}', which the proof does not cover")
+
+    lines = list(assembly)
+    lines.insert(only_line(lines, "endmodule"), '`include "slip_reads.svh"')
+    if branch == "if (!rst_ni) begin":
+        lines.insert(0, "`define STRAY_AFTER_RESET")
+    (WORK / f"srdc_col_assembly_{row['id'].lower()}.sv").write_text("\n".join(lines))
+
+
+# The lines that carry the timing loop's slip_o into the column assembly: the loop never reads
+# slip_o, srdc_timing only connects it, and the column assembly reads it only under open_q.
+SLIP_READS = {
+    "rtl/srdc_timing_loop.sv": {
+        "slip_o": [
+            "output logic                                  slip_o",
+            "slip_o  <= 1'b0;",
+            "slip_o  <= 1'b0;",
+            "slip_o <= slip_d;",
+        ],
+    },
+    "rtl/srdc_timing.sv": {
+        "slip": ["logic slip;", ".slip_o     (slip)", ".slip_i          (slip),"],
+    },
+    "rtl/srdc_col_assembly.sv": {
+        "slip_i": [
+            "input  logic                         slip_i,",
+            "slip_o <= slip_i && open_q && !ended_q && has_slot_q;",
+        ],
+    },
+}
+
+
+# The lines of srdc_offset_est that the read checks rest on. M60 reads ld_copy_q only through
+# thr_copy_o, which nothing inside reads. In M62, e_dec[0] reaches only the residual of column
+# 4j-2 (i = 0), which is registered into f_resid_q and read only in f_prod against cross_dec.
+EST_READS = {
+    "M60": {
+        "ld_copy_q": [
+            "logic ld_copy_q;",
+            "ld_copy_q     <= 1'b0;",
+            "ld_copy_q <= open_ctx.table_copy;",
+            "assign thr_copy_o = ld_req ? (ld_busy_q ? ld_copy_q : open_ctx.table_copy) : eng_copy;",
+        ],
+        "thr_copy_o": [
+            "output logic                     thr_copy_o,",
+            "assign thr_copy_o = ld_req ? (ld_busy_q ? ld_copy_q : open_ctx.table_copy) : eng_copy;",
+        ],
+    },
+    "M62": {
+        "e_dec": [
+            "est_dec_t [5:0][NumTracks-1:0] e_dec;",
+            "e_dec[0] = e_first_q ? '0 : e_prev_q[0];",
+            "e_dec[1] = e_first_q ? '0 : e_prev_q[1];",
+            "e_dec[2+i] = e_dec_q[i];",
+            "own_mid = ResidW'($signed(e_set.own_c)) * ResidW'($signed(e_dec[i+1][l]));",
+            "(ResidW'($signed(e_dec[i][l])) + ResidW'($signed(e_dec[i+2][l])));",
+            "(ResidW'($signed(e_dec[i][1-l])) + ResidW'($signed(e_dec[i+2][1-l])));",
+            "f_dec_q       <= e_dec[4:1];",
+        ],
+        "e_resid": [
+            "logic signed [1:0][3:0][ResidW-1:0] e_resid;",
+            "e_resid[l][i] = x - own_mid - own_side - cross_side;",
+            "f_resid_q     <= e_resid;",
+        ],
+        "f_resid_q": [
+            "logic signed [1:0][3:0][ResidW-1:0] f_resid_q;",
+            "f_resid_q     <= e_resid;",
+            "rest = $signed(f_resid_q[l][i]) - cross_c * ResidW'(cross_dec);",
+            "clean = rest[ResidW-1] ? $signed(f_resid_q[l][i]) + outer_c :",
+            "$signed(f_resid_q[l][i]) - outer_c;",
+        ],
+        "clean": [
+            "logic signed [ResidW-1:0] clean;",
+            "clean = rest[ResidW-1] ? $signed(f_resid_q[l][i]) + outer_c :",
+            "f_prod[l][i] = ProductW'(-clean);",
+            "f_prod[l][i] = ProductW'(clean);",
+        ],
+        "cross_dec": [
+            "est_dec_t cross_dec;",
+            "cross_dec = f_dec_q[i][1-l];",
+            "rest = $signed(f_resid_q[l][i]) - cross_c * ResidW'(cross_dec);",
+            "end else if (cross_dec == 2'sd0 || f_excl_q[i]) begin",
+            "end else if (cross_dec[1]) begin",
+        ],
+    },
+}
+
+
 # Per mutant: the proof files, how to prepare the copies, and the status sby must report per task,
 # the proof first
 PROOFS = {
@@ -125,6 +281,30 @@ PROOFS = {
         "files": ["lms_miter.sv"],
         "prepare": lms_prepare,
         "tasks": {"m34": "PASS", "m34_control": "FAIL"},
+    },
+    "M54": {
+        "sby": "loop_reset.sby",
+        "files": ["loop_miter.sv"],
+        "prepare": loop_prepare,
+        "tasks": {"proof": "PASS", "control": "FAIL"},
+    },
+    "M56": {
+        "sby": "slip_reads.sby",
+        "files": ["slip_reads.svh"],
+        "prepare": slip_prepare,
+        "tasks": {"proof": "PASS", "control": "FAIL"},
+    },
+    "M60": {
+        "sby": "est_reads.sby",
+        "files": ["est_reads.svh"],
+        "prepare": est_prepare,
+        "tasks": {"m60": "PASS", "m60_control": "FAIL"},
+    },
+    "M62": {
+        "sby": "est_reads.sby",
+        "files": ["est_reads.svh"],
+        "prepare": est_prepare,
+        "tasks": {"m62": "PASS", "m62_control": "FAIL"},
     },
 }
 
