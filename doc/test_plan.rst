@@ -602,7 +602,7 @@ and decode banks are ``slot_q``, ``slot_q - 1`` and ``slot_q - 3``. Its
 control run only shows that the banks are written, since a bank read needs
 three slots of 64 steps first.
 
-``make formal`` also runs ``dv/mutants/equiv/prove.py``, which proves five
+``make formal`` also runs ``dv/mutants/equiv/prove.py``, which proves nine
 mutants of the mutant table equivalent. M13 is proved on
 ``srdc_engine`` with abc pdr. M28 (``found_q`` reset to 1 in
 ``srdc_col_assembly``) is proved on a miter of the original and the mutated
@@ -686,11 +686,74 @@ yices in 26 s. Its control puts the same fault on the set of
 ``next_valid_q`` by a read that lands behind a held beat and fails on the
 outputs at step 6 (11 s).
 
+M54 resets ``run_clk_q`` of ``srdc_timing_loop`` to all ones. Until the
+next run start this only moves the gain and gear flags, ``drop_q`` and,
+through them, the slip excess and the armed flag, while the error is zero
+because no run is live. The run start clears the run index, and the run's
+first loop clock overwrites the excess and the armed flag. The miter
+(``dv/mutants/equiv/loop_miter.sv``) runs the original and the mutated loop
+from reset, with the same contents in the registers without a reset. It
+assumes that after a reset or a flush ``run_i`` rises only together with
+``run_start_i``. This holds in ``srdc_timing``, because the run marks reach
+the loop through registers that a reset and a flush clear, and a mark with
+``run`` but without ``run_start`` needs a run start before it. Counting the
+clocks since the first run start, the miter checks that the outputs and
+every other register match, and that each moved register matches again by
+its own clock (``run_clk_q`` two clocks after the start, ``excess_q`` and
+``armed_q`` three). It closes by 1-induction with smtbmc yices. Its control
+drops the run assumption and fails on the outputs at step 5.
+
+M56, M60 and M62 set a register that is read in few places, so their proofs
+run on one copy of the unit with a check that the changed value is never
+read. ``prove.py`` first checks that the lines naming the register and the
+signals it feeds are exactly the ones the argument covers, and stops
+otherwise, so an edit of those lines makes ``make formal`` fail until the
+proof is looked at again.
+
+* M56 sets ``slip_o`` of the timing loop in the clock after a flush clock.
+  The loop never reads ``slip_o``, ``srdc_timing`` only connects it to the
+  column assembly, and both units take the same reset and flush. The column
+  assembly passes a slip only while ``open_q`` is set, and the flush has
+  cleared it. The check runs on ``srdc_col_assembly``. Its control moves the
+  stray slip one clock later, where a run start can have opened a sector,
+  and fails at step 3. Should the row land on the reset clear of
+  ``slip_o`` instead, the same check covers the first clock after reset.
+* M60 resets ``ld_copy_q`` of ``srdc_offset_est`` to 1. It is read only
+  through ``thr_copy_o`` while ``ld_busy_q`` is set, and the clock that
+  sets ``ld_busy_q`` also loads it. The check states that the register has
+  been loaded whenever it is read. Its control shows that the read happens
+  (step 2).
+* M62 takes the decisions before column 4j-2 of a sector's first step as
+  -1 instead of 0. They reach only that column's residual, and ``f_prod``
+  reads the residual only against the other track's decision of column
+  4j-1, which is 0 in a first step. The check states that decision is 0.
+  Its control puts the same fault on column 4j-1 and fails at step 8.
+
+All three close by k-induction with smtbmc yices at depth 2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Run
+     - Result
+     - Note
+   * - M54 proof
+     - PASS, 54 s
+     - k-induction, depth 1
+   * - M56, M60, M62 proofs
+     - PASS, 3 to 7 s each
+     - k-induction, depth 2
+   * - Controls
+     - FAIL at steps 5, 3, 2 and 8
+     - M54, M56, M60 and M62 in that order
+
 A row whose equivalence is proved this way is marked ``proved`` in the
-mutant table. M13, M28, M33, M34 and M41 are such rows. ``make mutants`` still
-runs them and fails if one is killed, and ``make formal`` fails if a
-``proved`` or ``waived`` row has no proof in the runner's list. A proved row
-is not a waiver, so no row of the table is waived now.
+mutant table. M13, M28, M33, M34, M41, M54, M56, M60 and M62 are such rows.
+``make mutants`` still runs them and fails if one is killed, and ``make
+formal`` fails if a ``proved`` or ``waived`` row has no proof in the
+runner's list. A proved row is not a waiver, so no row of the table is
+waived now.
 
 In the last whole ``make formal`` run, on two cores of a machine loaded
 about twice over, 29 of the 30 runs ended as expected in 20 minutes 30
@@ -699,6 +762,44 @@ seconds on a quiet machine, and the tracking-place control took 410 seconds
 of the rest. Still not proved: that the record FIFO of the detector never
 overflows. Its 16 places for segment records rest on the latency limit, and
 the detector proof assumes it.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds the planted test bugs, each a one-line
+fault with the test that must catch it. Most rows were drawn at random with
+``shuf`` by ``dv/mutants/draw.py``. Random lines missed the features added
+last, so ``draw.py --at`` also puts rows on lines named by hand, with an
+operator from the same list. These rows sit on the line that implements
+each feature.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 32 30
+
+   * - Row
+     - Line
+     - Fault
+     - Caught by
+   * - M63
+     - ``srdc_sequencer.sv``, the bound of 32 sectors in flight on
+       ``desc_ready_o``
+     - ``<`` becomes ``<=``, so a 33rd descriptor is taken
+     - ``in_flight`` of ``dv/seqregs/run.sh`` (assertion
+       ``TrackPlaceReserved``)
+   * - M64
+     - ``srdc_eq_ctrl.sv``, ``seg_bank_pop_o``
+     - the pop of stale bank entries is dropped
+     - ``stale_entries`` of ``dv/eq/run.sh`` (the next sector never leaves)
+   * - M65
+     - ``srdc_eq_ctrl.sv``, reset of ``closed_valid_q``
+     - reset to 1, so the first sector's entries count as stale
+     - ``stale_entries`` of ``dv/eq/run.sh`` (no sector leaves)
+   * - M66
+     - ``srdc_timing.sv``, the ``fresh`` flag of the ingress mark
+     - ``sec_first_i`` is dropped, so a gate-rise start keeps the old
+       integrator
+     - ``gate_rise`` of ``dv/timing/run_timing.py`` (model mismatch)
 
 Planned cases
 -------------
