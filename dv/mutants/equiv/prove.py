@@ -97,9 +97,11 @@ def lms_prepare(row):
 def check_reads(row, path, reads):
     """Stop unless every line of path that names a signal is one the proof's argument covers."""
     lines = (ROOT / path).read_text().split("\n")
-    for name, expected in reads.items():
+    for name, listed in reads.items():
+        # Spacing is ignored, so that a realigned block still matches
         pattern = re.compile(rf"\b{re.escape(name)}\b")
-        found = [line.strip() for line in lines if pattern.search(line.split("//")[0])]
+        found = [" ".join(line.split()) for line in lines if pattern.search(line.split("//")[0])]
+        expected = [" ".join(line.split()) for line in listed]
         if found != expected:
             extra = [line for line in found if line not in expected] or [line for line in expected if line not in found]
             sys.exit(f"{row['id']}: the lines of {path} that name {name} are no longer those the proof "
