@@ -10,6 +10,8 @@ import subprocess
 import sys
 import time
 
+from jobserver import SLOTS
+
 ROOT = pathlib.Path(__file__).resolve().parents[1]
 BUILD = ROOT / "build" / "tb"
 CASES = ROOT / "dv" / "tests" / "cases"
@@ -458,8 +460,9 @@ def directed_checks(name, expected, records):
 
 
 def run_one(test, binary, banks_info, args):
-    start = time.monotonic()
-    ok, message = run_checks(test, binary, banks_info, args)
+    with SLOTS.slot():
+        start = time.monotonic()
+        ok, message = run_checks(test, binary, banks_info, args)
     return ok, f"{message} ({time.monotonic() - start:.0f} s)"
 
 

@@ -13,10 +13,12 @@ import time
 HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parents[1]
 WORK = ROOT / "build" / "formal"
-MAX_JOBS = 2
+JOBS = 2
 
 sys.path.insert(0, str(ROOT / "dv" / "mutants"))
+sys.path.insert(0, str(ROOT / "dv"))
 from draw import read_table  # noqa: E402
+from jobserver import SLOTS  # noqa: E402
 
 # Each sby file with the status every task must end in. A control task weakens the check or
 # drops an assumption, so it must fail, or the proof next to it says nothing.
@@ -51,10 +53,10 @@ STUBS = {"srdc_detector_formal": ["srdc_detector_stubs.sv"]}
 
 def run(command, cwd, log, timeout):
     """Run a command into a log file; a time-out counts as a failure."""
-    start = time.time()
     # abc can hang under a long TMPDIR, so point it at /tmp
     env = dict(os.environ, TMPDIR="/tmp")
-    with open(log, "w") as out:
+    with SLOTS.slot(), open(log, "w") as out:
+        start = time.time()
         try:
             code = subprocess.run(command, cwd=cwd, env=env, stdout=out, stderr=subprocess.STDOUT,
                                   timeout=timeout).returncode
@@ -63,22 +65,18 @@ def run(command, cwd, log, timeout):
     return code, time.time() - start
 
 
-def run_sby(name, tasks, timeout):
+def run_sby(name, task, expected, timeout):
     stem = name.removesuffix(".sby")
-    shutil.copy(HERE / name, WORK / name)
-    results = []
-    for task, expected in tasks.items():
-        shutil.rmtree(WORK / f"{stem}_{task}", ignore_errors=True)
-        code, seconds = run(["sby", "-f", name, task], WORK, WORK / f"{stem}_{task}.log", timeout)
-        status_file = WORK / f"{stem}_{task}" / "status"
-        if code is None:
-            status = "TIMEOUT"
-        elif status_file.exists():
-            status = status_file.read_text().split()[0]
-        else:
-            status = "MISSING"
-        results.append((f"{stem} {task}", status, expected, seconds))
-    return results
+    shutil.rmtree(WORK / f"{stem}_{task}", ignore_errors=True)
+    code, seconds = run(["sby", "-f", name, task], WORK, WORK / f"{stem}_{task}.log", timeout)
+    status_file = WORK / f"{stem}_{task}" / "status"
+    if code is None:
+        status = "TIMEOUT"
+    elif status_file.exists():
+        status = status_file.read_text().split()[0]
+    else:
+        status = "MISSING"
+    return [(f"{stem} {task}", status, expected, seconds)]
 
 
 def run_waiver(mutant, timeout):
@@ -103,7 +101,8 @@ def build_wrappers(timeout):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("-j", "--jobs", type=int, default=MAX_JOBS, help=f"parallel jobs, at most {MAX_JOBS}")
+    parser.add_argument("-j", "--jobs", type=int, default=JOBS,
+                        help=f"parallel jobs (default {JOBS}); under make -jN they also share make's N")
     parser.add_argument("--timeout", type=float, default=600, help="wall-clock limit of one run in seconds")
     parser.add_argument("--no-waivers", action="store_true", help="skip the equivalence proofs of mutants")
     args = parser.parse_args()
@@ -123,10 +122,12 @@ def main():
         return 1
 
     # The waiver proofs take longest, so they start first
-    jobs = max(1, min(args.jobs, MAX_JOBS))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+    for name in PROOFS:
+        shutil.copy(HERE / name, WORK / name)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [] if args.no_waivers else [pool.submit(run_waiver, mutant, args.timeout) for mutant in WAIVERS]
-        futures += [pool.submit(run_sby, name, tasks, args.timeout) for name, tasks in PROOFS.items()]
+        futures += [pool.submit(run_sby, name, task, expected, args.timeout)
+                    for name, tasks in PROOFS.items() for task, expected in tasks.items()]
         futures.append(pool.submit(build_wrappers, args.timeout))
         results = [row for future in futures for row in future.result()]
 

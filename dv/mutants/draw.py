@@ -342,11 +342,14 @@ def read_table():
 
 
 def write_table(rows):
-    with open(TABLE, "w") as f:
+    # make formal reads the table while make mutants may write it, so swap it in whole
+    temporary = f"{TABLE}.{os.getpid()}"
+    with open(temporary, "w") as f:
         f.write(BANNER + "\n")
         writer = csv.DictWriter(f, COLUMNS, delimiter="\t", quoting=csv.QUOTE_NONE, lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
+    os.replace(temporary, TABLE)
 
 
 def main():

@@ -2,22 +2,27 @@
 """Apply each enabled mutant to a copy of the tree and run the test named for it."""
 
 import argparse
-import concurrent.futures
 import glob
+import itertools
 import os
+import queue
 import shlex
 import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 from draw import ROOT, UNITS, lint, read_table, write_table
 from equiv.prove import PROOFS
 
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+from jobserver import SLOTS  # noqa: E402
+
 BUILD = os.path.join(ROOT, "build", "mutants")
 SNAPSHOT = os.path.join(BUILD, "tree")
-MAX_JOBS = 3
+JOBS = 3
 MAX_WAIVED = 2
 # Survivors listed as known issues, with the reason. They do not fail the run but stay survivors in the
 # table.
@@ -76,9 +81,9 @@ def tree_size(path):
 def run_test(row, dest, timeout):
     """Run the row's test in dest and classify the outcome."""
     log_path = os.path.join(dest, "mutant.log")
-    start = time.time()
     limit = None
-    with open(log_path, "w") as log:
+    with SLOTS.slot(), open(log_path, "w") as log:
+        start = time.time()
         # Runs that outlast the clock or flood the disk are stopped, and neither counts as a kill
         child = subprocess.Popen(shlex.split(row["test"]), cwd=dest, stdout=log, stderr=subprocess.STDOUT,
                                  start_new_session=True)
@@ -110,9 +115,7 @@ def run_baseline(index, row, timeout):
     return {"survived": "passes", "killed": "fails"}.get(result, result), seconds
 
 
-def run_mutant(row, timeout, keep, baseline):
-    if baseline is not None and baseline.result()[0] != "passes":
-        return "baseline fails", 0.0
+def run_mutant(row, timeout, keep):
     dest = os.path.join(BUILD, row["id"])
     copy_tree(SNAPSHOT, dest)
     path = os.path.join(dest, row["file"])
@@ -133,7 +136,9 @@ def run_mutant(row, timeout, keep, baseline):
     with open(path, "w") as f:
         f.write("\n".join(lines))
 
-    if not lint(dest, row["unit"]):
+    with SLOTS.slot():
+        built = lint(dest, row["unit"])
+    if not built:
         return "not built", 0.0
     result = run_test(row, dest, timeout)
     if not keep:
@@ -141,15 +146,71 @@ def run_mutant(row, timeout, keep, baseline):
     return result
 
 
+def run_all(chosen, jobs, timeout, keep, baseline):
+    """Run each test on the plain tree, then each mutant of a test that passed there, on jobs
+    workers. Mutants of the slowest baselines go first, so that no long run is left for the end."""
+    tests = {}
+    for row in chosen:
+        tests.setdefault(row["test"], []).append(row)
+    tasks = queue.PriorityQueue()
+    done = queue.Queue()
+    order = itertools.count()
+    if baseline:
+        # Tests with the most mutants waiting on them go first
+        for index, (test, rows) in enumerate(tests.items()):
+            tasks.put(((0, -len(rows)), next(order), "baseline", (index, rows[0])))
+    else:
+        for row in chosen:
+            tasks.put(((1, 0), next(order), "mutant", row))
+
+    def work():
+        while True:
+            _, _, kind, item = tasks.get()
+            if kind is None:
+                return
+            try:
+                if kind == "baseline":
+                    result = run_baseline(*item, timeout)
+                else:
+                    result = run_mutant(item, timeout, keep)
+            except Exception as error:  # a crash in the runner is reported like any other result
+                result = (f"runner error: {error}", 0.0)
+            done.put((kind, item, result))
+
+    workers = [threading.Thread(target=work, daemon=True) for _ in range(jobs)]
+    for worker in workers:
+        worker.start()
+    results = {}
+    while len(results) < len(chosen):
+        kind, item, (result, seconds) = done.get()
+        if kind == "baseline":
+            row = item[1]
+            print(f"baseline {result:10s} {seconds:6.0f} s  {row['test']}", flush=True)
+            for mutant in tests[row["test"]]:
+                if result == "passes":
+                    tasks.put(((1, -seconds), next(order), "mutant", mutant))
+                else:
+                    results[mutant["id"]] = ("baseline fails", 0.0)
+            continue
+        results[item["id"]] = (result, seconds)
+        print(f"{item['id']} {result:10s} {seconds:6.0f} s  {item['file']}:{item['line']}  {item['new']}", flush=True)
+    for worker in workers:
+        tasks.put(((2, 0), next(order), None, None))
+    for worker in workers:
+        worker.join()
+    return results
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("-j", "--jobs", type=int, default=MAX_JOBS, help=f"parallel runs, at most {MAX_JOBS}")
+    parser.add_argument("-j", "--jobs", type=int, default=JOBS,
+                        help=f"parallel runs (default {JOBS}); under make -jN they also share make's N")
     parser.add_argument("--ids", nargs="*", help="run only these rows")
     parser.add_argument("--timeout", type=float, default=600, help="wall-clock limit of one run in seconds")
     parser.add_argument("--keep", action="store_true", help="keep the build output of each mutant copy")
     parser.add_argument("--no-baseline", action="store_true", help="skip the run of each test on the plain tree")
     args = parser.parse_args()
-    jobs = max(1, min(args.jobs, MAX_JOBS))
+    jobs = max(1, args.jobs)
 
     rows = read_table()
     waived = [r for r in rows if r["status"] == "waived"]
@@ -178,22 +239,9 @@ def main():
     os.makedirs(BUILD, exist_ok=True)
     copy_tree(ROOT, SNAPSHOT)
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        # Each test must pass on the plain tree, or a failure says nothing about the mutant
-        baselines = {}
-        if not args.no_baseline:
-            for row in chosen:
-                if row["test"] not in baselines:
-                    baselines[row["test"]] = pool.submit(run_baseline, len(baselines), row, args.timeout)
-        futures = {row["id"]: pool.submit(run_mutant, row, args.timeout, args.keep, baselines.get(row["test"]))
-                   for row in chosen}
-        for test, future in baselines.items():
-            result, seconds = future.result()
-            print(f"baseline {result:10s} {seconds:6.0f} s  {test}", flush=True)
-        for row in chosen:
-            row["result"], seconds = futures[row["id"]].result()
-            print(f"{row['id']} {row['result']:10s} {seconds:6.0f} s  {row['file']}:{row['line']}  {row['new']}",
-                  flush=True)
+    results = run_all(chosen, jobs, args.timeout, args.keep, not args.no_baseline)
+    for row in chosen:
+        row["result"] = results[row["id"]][0]
     write_table(rows)
 
     # Survivors and rows that could not be judged
