@@ -4,8 +4,12 @@ SHELL := /bin/bash
 export TMPDIR ?= /tmp
 
 PYTHON ?= python3
-# Parallel top-level tests; CI raises it to the machine's core count
+# Parallel top-level tests, formal runs and mutants. CI raises them to the machine's core count
+# and runs the targets under one make -jN, whose jobserver then caps every runner and every
+# Verilator build together at N.
 TOP_JOBS ?= 2
+FORMAL_JOBS ?= 2
+MUTANT_JOBS ?= 3
 # Each shipped file list with the top it is linted for
 LINT_BUILDS := rtl/srdc.f:srdc_top rtl/srdc_engine.f:srdc_engine rtl/srdc_sova.f:srdc_sova \
 	rtl/srdc_eq2d.f:srdc_eq2d rtl/srdc_detector.f:srdc_detector rtl/srdc_frontend.f:srdc_frontend \
@@ -71,10 +75,10 @@ elab:
 	yosys -q -l build/elab.log -s syn/elab.ys
 
 mutants:
-	$(PYTHON) dv/mutants/run.py
+	$(PYTHON) dv/mutants/run.py -j $(MUTANT_JOBS)
 
 formal:
-	$(PYTHON) dv/formal/run.py
+	$(PYTHON) dv/formal/run.py -j $(FORMAL_JOBS)
 
 # Line, branch and cover-point coverage of the RTL from the data that `make test` left
 coverage:
