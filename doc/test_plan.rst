@@ -139,6 +139,12 @@ equalizer's output, the bin after every deciding window and the estimator
 fields of every status record read with the model, and the testbench checks
 that a segment stream keeps one bank.
 
+``.ci/run`` sets ``TOP_JOBS``, ``FORMAL_JOBS`` and ``MUTANT_JOBS`` to the
+core count and runs every target under one ``make -j`` of that count. Each
+top-level test, formal task and mutant run then takes a job from make's
+jobserver, and so does every Verilator compile, so the targets share the
+cores without loading the machine past that count.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 78
