@@ -1205,10 +1205,11 @@ def run_frontend(afe, sector, qa=None):
         clocks *= 2
 
 
-def sequence(afe, gate, descs, writes):
+def sequence(afe, gate, descs, writes, events=None):
     """Pairs sectors and descriptors clock by clock and returns the packet
     list in output order. Each item is a sector (with its front-end result)
-    or a retired descriptor."""
+    or a retired descriptor. The clocks where STATUS.PAIR_LOST rises and
+    falls go to events, if given, as ("pair_lost", clock) and ("paired", clock)."""
     regs = Registers(writes)
     arrivals = sorted(descs, key=lambda d: d["clock"])
     arrival = 0
@@ -1222,13 +1223,19 @@ def sequence(afe, gate, descs, writes):
     # The run whose loop integrator the next sector of the read takes over, None after an abort, a
     # reset or LAST
     carry = {"sector": None}
+    # Clock in which pairing was given up, None while sectors pair
+    lost = {"at": None}
 
     def retire(desc, status):
         packets.append({"desc": desc, "status": status, "retired": True})
 
-    def owe_descriptor():
+    def owe_descriptor(clock):
+        # Past the count, every descriptor from here on is retired as its read's late sector
         if claims.count("late") >= OWED_MAX:
-            raise NotImplementedError(f"a sector turns DESC_LATE with {OWED_MAX} descriptors owed, so pairing is given up")
+            lost["at"] = clock
+            if events is not None:
+                events.append(("pair_lost", clock))
+            return
         claims.append("late")
 
     def pair(sector, desc, valid):
@@ -1258,9 +1265,21 @@ def sequence(afe, gate, descs, writes):
         flushing = regs.flush_at is not None and regs.flush_at <= t < regs.flush_at + FLUSH_GUARD
         if t == regs.flush_at:
             carry["sector"] = None
+        # A reset written while pairing is given up clears what is owed, so descriptors taken after
+        # it pair again. The model takes the reset as done at flush_req and refuses descriptors
+        # that come while it may still be flushing.
+        if t == regs.flush_at and lost["at"] is not None and lost["at"] < t - 1:
+            if "abandon" in claims:
+                raise NotImplementedError(f"datapath reset at clock {t} ends lost pairing inside a read")
+            if any(regs.flush_at <= d["clock"] < regs.flush_at + FLUSH_GUARD for d in arrivals[arrival:]):
+                raise NotImplementedError(f"descriptor taken while the datapath reset at clock {t} ends lost pairing")
+            claims.clear()
+            lost["at"] = None
+            if events is not None:
+                events.append(("paired", t))
         if t == regs.flush_at and current is not None:
             if current["desc"] is None:
-                owe_descriptor()
+                owe_descriptor(t)
             elif not current["desc"]["last"]:
                 claims.append("abandon")
             current = None
@@ -1278,7 +1297,7 @@ def sequence(afe, gate, descs, writes):
                 last_abort = t + 1
                 carry["sector"] = None
                 if current["desc"] is None:
-                    owe_descriptor()
+                    owe_descriptor(t + 1)
                 else:
                     qa = t + 1 - current["start"]
                     if qa <= current["fe"]["qe"]:
@@ -1299,11 +1318,14 @@ def sequence(afe, gate, descs, writes):
         if current is not None and current["desc"] is None and t + 1 - current["start"] >= current["deadline"]:
             last_abort = t + 1
             carry["sector"] = None
-            owe_descriptor()
+            owe_descriptor(t + 1)
             current = None
 
-        # Descriptors owed to retired reads go first
-        while claims and queue:
+        # Descriptors owed to retired reads go first. Once pairing is given up, each read's first
+        # descriptor is retired as if its sector had been late.
+        while queue and (claims or lost["at"] is not None):
+            if not claims:
+                claims.append("late")
             desc = queue.pop(0)
             kind = claims[0]
             if kind == "late":
@@ -1323,7 +1345,7 @@ def sequence(afe, gate, descs, writes):
         # Sector start
         if fell:
             after_last = False
-        if (rose and not after_last) or start_next:
+        if ((rose and not after_last) or start_next) and lost["at"] is None:
             regs.take_swap()
             tables = {entry: list(words) for entry, words in regs.copies[regs.active].items()}
             thr = dict(regs.thr[regs.active])

@@ -1012,6 +1012,71 @@ def test_datapath_reset_while_a_sector_waits_for_its_descriptor():
     assert [(p["desc"]["tag"], p["status"]) for p in packets] == [(30, model.ST_DESC_LATE), (31, model.ST_ABANDONED)]
 
 
+def empty_reads(count, start, high=20, period=40):
+    """Gate windows of reads that find the queue empty, and the clock after the last."""
+    rises = [start + period * read for read in range(count)]
+    return [(rise, rise + high) for rise in rises], rises[-1] + period
+
+
+def test_pair_lost_after_255_owed_descriptors():
+    reads, after = empty_reads(256, 100)
+    clocks = after + 5000
+    gate = np.zeros(clocks, dtype=bool)
+    for rise, fall in reads:
+        gate[rise:fall] = True
+
+    # 255 owed descriptors are counted, the 256th late sector gives up pairing in its abort clock
+    events = []
+    model.sequence(np.zeros((2, clocks, 4), dtype=np.int64), gate, [], [], events)
+    assert events == [("pair_lost", reads[-1][1] + 1)]
+    events = []
+    gate_255 = gate.copy()
+    gate_255[reads[-1][0]:reads[-1][1]] = False
+    model.sequence(np.zeros((2, clocks, 4), dtype=np.int64), gate_255, [], [], events)
+    assert events == []
+
+    # Later reads start nothing. Every descriptor is retired in the order taken, each read's first
+    # one DESC_LATE and the rest ABANDONED.
+    gate[after:after + 600] = True
+    descs = [descriptor(after + 700 + tag, tag, last=1) for tag in range(255)]
+    descs += [descriptor(after + 1000, 300, last=0), descriptor(after + 1001, 301, last=1)]
+    descs += [descriptor(after + 100, 302, last=1)]
+    events = []
+    packets = model.sequence(np.zeros((2, clocks, 4), dtype=np.int64), gate, descs, [], events)
+    assert all(p["retired"] for p in packets)
+    assert [p["desc"]["tag"] for p in packets] == [302] + list(range(255)) + [300, 301]
+    statuses = [p["status"] for p in packets]
+    assert statuses == [model.ST_DESC_LATE] * 257 + [model.ST_ABANDONED]
+    assert [kind for kind, _ in events] == ["pair_lost"]
+
+
+def test_datapath_reset_ends_pair_lost():
+    reads, after = empty_reads(256, 100)
+    flush = after + 200
+    rise = flush + model.FLUSH_GUARD + 100
+    clocks = rise + 1000
+    gate = np.zeros(clocks, dtype=bool)
+    for start, fall in reads:
+        gate[start:fall] = True
+    gate[rise:rise + 800] = True
+
+    # Descriptors taken before the reset are retired, the one taken after it pairs
+    descs = [descriptor(after + 10, 400, last=1), descriptor(rise - 50, 401, last=1)]
+    events = []
+    packets = model.sequence(np.zeros((2, clocks, 4), dtype=np.int64), gate, descs, [(flush, 0x0008, 1)],
+                             events)
+    assert events == [("pair_lost", reads[-1][1] + 1), ("paired", flush + 1)]
+    assert [(p["desc"]["tag"], p["retired"]) for p in packets] == [(400, True), (401, False)]
+    assert packets[0]["status"] == model.ST_DESC_LATE
+    assert packets[1]["start"] == rise + 1 and packets[1]["qv"] == 0
+
+    # A reset written before pairing was given up does not end it
+    events = []
+    model.sequence(np.zeros((2, clocks, 4), dtype=np.int64), gate, descs, [(reads[-1][0], 0x0008, 1)],
+                   events)
+    assert [kind for kind, _ in events] == ["pair_lost"]
+
+
 def test_loop_integrator_is_carried_within_a_read():
     rng = np.random.default_rng(5)
     afe = rng.integers(-60, 60, (2, 2400, 4))
