@@ -43,7 +43,35 @@ module srdc_tb_cover
     input logic                seg_last_i,
     input logic [BodyLenW-1:0] body_len_i,
     input logic [SegColsW-1:0] body_cols_i,
-    input logic                drop_beat_i
+    input logic                drop_beat_i,
+
+    // Sync deadline and lost pairing
+    input logic deadline_i,
+    input logic gate_fall_i,
+    input logic flush_take_i,
+    input logic pair_lost_i,
+
+    // Loop start and carried integrator
+    input logic sec_start_i,
+    input logic sec_first_i,
+    input logic fresh_after_i,
+    input logic loop_take_i,
+    input logic loop_live_i,
+    input logic loop_settled_i,
+
+    // Head-offset estimator windows and decisions
+    input logic                           win_close_i,
+    input logic                           win_first_i,
+    input logic                           win_complete_i,
+    input logic                           win_erased_i,
+    input logic                           win_drop_i,
+    input logic                           dec_done_i,
+    input logic                           dec_decide_i,
+    input logic                           dec_srtr_i,
+    input logic [srdc_est_pkg::BankW-1:0] dec_cur_i,
+    input logic [srdc_est_pkg::BankW-1:0] dec_count_i,
+    input logic [srdc_est_pkg::BankW-1:0] dec_next_i,
+    input logic                           dec_push_i
 );
   `include "srdc_assert.svh"
 
@@ -61,6 +89,33 @@ module srdc_tb_cover
   assign body_len = int'(body_len_i);
   assign tail = int'(body_cols_i) > SegBody ? int'(body_cols_i) - SegBody : 0;
   assign rec_flushed = stat_push_i && stat_rec_i.status[StFlushed];
+
+  // Windows of the sector so far, and the records after a sync deadline
+  logic [3:0] windows_q;
+  logic deadline_seen_q, late_record_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      windows_q <= '0;
+      deadline_seen_q <= 1'b0;
+      late_record_q <= 1'b0;
+    end else begin
+      if (win_first_i) begin
+        windows_q <= '0;
+      end else if (win_close_i && windows_q != '1) begin
+        windows_q <= windows_q + 1'b1;
+      end
+      if (deadline_i && !gate_fall_i && !flush_take_i) begin
+        deadline_seen_q <= 1'b1;
+      end
+      if (stat_push_i) begin
+        late_record_q <= deadline_seen_q && stat_rec_i.status[StDescLate];
+        if (late_record_q) begin
+          deadline_seen_q <= 1'b0;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -143,6 +198,43 @@ module srdc_tb_cover
   `SRDC_COVER(CoverTailCut, seg_close_i && !seg_last_i && tail > 0 && tail < SegTail, clk_i, rst_ni)
   `SRDC_COVER(CoverTailFull, seg_close_i && !seg_last_i && tail == SegTail, clk_i, rst_ni)
 
+  // Sync deadline and lost pairing
+  `SRDC_COVER(CoverSyncDeadline, deadline_i && !gate_fall_i && !flush_take_i, clk_i, rst_ni)
+  `SRDC_COVER(CoverDeadlineAbandoned,
+              stat_push_i && late_record_q && stat_rec_i.status[StAbandoned], clk_i, rst_ni)
+  `SRDC_COVER(CoverPairLost, $rose(pair_lost_i), clk_i, rst_ni)
+  `SRDC_COVER(CoverPairLostCleared, $fell(pair_lost_i), clk_i, rst_ni)
+
+  // Fresh loop at a gate rise, and the integrator handed to the next sector
+  `SRDC_COVER(CoverLoopFreshGateRise, sec_start_i && sec_first_i && !fresh_after_i, clk_i, rst_ni)
+  `SRDC_COVER(CoverLoopCarrySettled, loop_take_i && loop_live_i && loop_settled_i, clk_i, rst_ni)
+  `SRDC_COVER(CoverLoopCarryShort, loop_take_i && loop_live_i && !loop_settled_i, clk_i, rst_ni)
+
+  // Estimator windows: early, seven-window, erased and cut by a dropped beat
+  `SRDC_COVER(CoverWindowEarly,
+              win_close_i && win_complete_i && !win_erased_i && !win_drop_i && windows_q < 4'd6,
+              clk_i, rst_ni)
+  `SRDC_COVER(CoverWindowSeven,
+              win_close_i && win_complete_i && !win_erased_i && !win_drop_i && windows_q >= 4'd6,
+              clk_i, rst_ni)
+  `SRDC_COVER(CoverWindowErased, win_close_i && win_erased_i, clk_i, rst_ni)
+  `SRDC_COVER(CoverWindowDropped, win_close_i && win_drop_i, clk_i, rst_ni)
+
+  // Bin decisions in each mode: a move, and a hold by the hysteresis against the count
+  `SRDC_COVER(CoverDualBinMove,
+              dec_done_i && dec_decide_i && !dec_srtr_i && dec_next_i != dec_cur_i, clk_i, rst_ni)
+  `SRDC_COVER(
+      CoverDualHysteresisHold,
+      dec_done_i && dec_decide_i && !dec_srtr_i && dec_next_i == dec_cur_i && dec_count_i != dec_cur_i,
+      clk_i, rst_ni)
+  `SRDC_COVER(CoverSrtrBinMove,
+              dec_done_i && dec_decide_i && dec_srtr_i && dec_next_i != dec_cur_i, clk_i, rst_ni)
+  `SRDC_COVER(
+      CoverSrtrHysteresisHold,
+      dec_done_i && dec_decide_i && dec_srtr_i && dec_next_i == dec_cur_i && dec_count_i != dec_cur_i,
+      clk_i, rst_ni)
+  `SRDC_COVER(CoverSrtrBankAuto, dec_done_i && dec_srtr_i && dec_push_i, clk_i, rst_ni)
+
 endmodule
 
 bind srdc_top srdc_tb_cover u_plan_cover (
@@ -174,5 +266,27 @@ bind srdc_top srdc_tb_cover u_plan_cover (
     .seg_last_i     (u_detector.seg_rec.last),
     .body_len_i     (u_detector.seg_rec.body_len),
     .body_cols_i    (u_detector.body_cols),
-    .drop_beat_i    (u_detector.u_out_fifo.drop_beat)
+    .drop_beat_i    (u_detector.u_out_fifo.drop_beat),
+    .deadline_i     (u_sequencer.deadline),
+    .gate_fall_i    (u_sequencer.gate_fall),
+    .flush_take_i   (u_sequencer.flush_take),
+    .pair_lost_i    (pair_lost),
+    .sec_start_i    (sec_start),
+    .sec_first_i    (sec_first),
+    .fresh_after_i  (u_frontend.u_timing.fresh_q),
+    .loop_take_i    (u_frontend.u_timing.u_loop.take_i),
+    .loop_live_i    (u_frontend.u_timing.u_loop.live_q),
+    .loop_settled_i (u_frontend.u_timing.u_loop.settled_q),
+    .win_close_i    (u_offset_est.b_close_q),
+    .win_first_i    (u_offset_est.b_first_q),
+    .win_complete_i (u_offset_est.b_complete_q),
+    .win_erased_i   (u_offset_est.b_erased_q),
+    .win_drop_i     (u_offset_est.b_drop_q),
+    .dec_done_i     (u_offset_est.u_dec.done),
+    .dec_decide_i   (u_offset_est.u_dec.decide_q),
+    .dec_srtr_i     (u_offset_est.u_dec.srtr_q),
+    .dec_cur_i      (u_offset_est.u_dec.cur_q),
+    .dec_count_i    (u_offset_est.u_dec.count[srdc_est_pkg::BankW-1:0]),
+    .dec_next_i     (u_offset_est.u_dec.next_bin),
+    .dec_push_i     (u_offset_est.u_dec.push_q)
 );

@@ -8,6 +8,7 @@ package srdc_tb_regs_pkg;
   localparam logic [31:0] CtrlSwap = 32'h2;
   localparam logic [15:0] RegStatus = 16'h000c;
   localparam logic [31:0] StatusFlushBusy = 32'h4;
+  localparam logic [31:0] StatusPairLost = 32'h8;
   localparam int StatusLevelLsb = 8;
   localparam logic [15:0] RegIntStatus = 16'h0010;
   localparam logic [31:0] IntFlushDone = 32'h10;

@@ -1384,6 +1384,95 @@ task automatic test_gate_fall_end();
   end
 endtask
 
+// Reads that find no descriptor until 255 are owed. The next one gives up pairing, a read while
+// it is given up starts no sector, and every descriptor taken then is retired DESC_LATE. A
+// datapath reset ends it, and the read after the reset must pair and decode.
+localparam int PairLostReads = 257;
+localparam int PairLostResumeCols = 150000;
+int sector_starts;
+
+task automatic count_sector_starts();
+  forever begin
+    @(posedge clk);
+    if (rst_n && dut.u_sequencer.sec_start_o) sector_starts++;
+  end
+endtask
+
+task automatic test_pair_lost();
+  read_plan lost_reads[$];
+  read_plan after_read;
+  logic [31:0] status;
+  int starts_before;
+  int flush_clock;
+  checker_setup();
+  for (int r = 0; r < PairLostReads; r++) begin
+    read_plan read = new_read(ModeDual, '{24});
+    read.gap_cols  = 60;
+    read.tail_cols = 60;
+    lost_reads.push_back(read);
+  end
+  after_read = new_read(ModeDual, '{2000});
+  after_read.gap_cols = PairLostResumeCols;
+  fork
+    count_sector_starts();
+  join_none
+  play_reads();
+  foreach (ctrl.pending[i])
+    if (ctrl.pending[i].sector == lost_reads[0].sectors[0])
+      ctrl.pending[i].not_before = lost_reads[$].fall_clock + 40;
+  hold_read(after_read);
+  fork
+    follow_rates();
+  join_none
+
+  // One start per read up to the one that gives up pairing, none in the read after it
+  wait_play_clock(lost_reads[$].rise_clock);
+  starts_before = sector_starts;
+  wait_play_clock(lost_reads[$].fall_clock + 20);
+  apb.read_ok(RegStatus, status);
+  if ((status & StatusPairLost) == 0) begin
+    $error("STATUS 0x%08x after %0d reads without a descriptor, PAIR_LOST clear", status,
+           PairLostReads - 1);
+    errors++;
+  end
+  if (starts_before != PairLostReads - 1 || sector_starts != starts_before) begin
+    $error("%0d sector starts before the last read and %0d in it, expected %0d and none",
+           starts_before, sector_starts - starts_before, PairLostReads - 1);
+    errors++;
+  end
+
+  // Every descriptor is retired, then the reset gives the pairing back
+  while (packet_check.packets < PairLostReads && play_clock < after_read.rise_clock) @(posedge clk);
+  apb.read_ok(RegStatus, status);
+  if ((status & StatusPairLost) == 0) begin
+    $error("STATUS 0x%08x with every descriptor retired, PAIR_LOST clear", status);
+    errors++;
+  end
+  flush_clock = play_clock;
+  apb.write_ok(RegCtrl, CtrlDpReset);
+  status = StatusFlushBusy;
+  while ((status & StatusFlushBusy) != 0 && play_clock < after_read.rise_clock)
+    apb.read_ok(RegStatus, status);
+  if ((status & (StatusFlushBusy | StatusPairLost)) != 0) begin
+    $error("STATUS 0x%08x after the datapath reset", status);
+    errors++;
+  end
+  apb.read_ok(RegIntStatus, status);
+  apb.write_ok(RegIntStatus, IntFlushDone);
+
+  // The model takes the reset as lasting FLUSH_GUARD clocks
+  wait_play_clock(flush_clock + 2100);
+  if (play_clock >= after_read.rise_clock - 100) begin
+    $error("the datapath reset at clock %0d leaves no room before the next read at %0d",
+           flush_clock, after_read.rise_clock);
+    errors++;
+  end
+  release_read(after_read);
+  drain();
+  foreach (lost_reads[r]) expect_status(lost_reads[r].sectors[0].tag, SectorDescLate);
+  expect_status(after_read.sectors[0].tag, 0);
+endtask
+
 task automatic run_test();
   void'($value$plusargs("bank=%d", default_bank));
   mode_bank = '{default_bank, default_bank, default_bank};
@@ -1454,6 +1543,7 @@ task automatic run_test();
     "eq_cut_auto": test_eq_cut_auto();
     "desc_stall": test_desc_stall();
     "gate_fall_end": test_gate_fall_end();
+    "pair_lost": test_pair_lost();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
 endtask
