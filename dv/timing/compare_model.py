@@ -17,6 +17,8 @@ FE_FIELDS = [
     "sync_win_len", "r1_phase", "slip_thresh", "slip_len",
 ]
 END_LATENCY = 20
+# The loop's step for sector clock q leaves the loop in clock start + q + STEP_LAG
+STEP_LAG = 8
 ST_SYNC_MISS = 1
 ST_TRUNCATED = 4
 ST_NO_SLOT = 64
@@ -50,8 +52,16 @@ def read_beats(run_dir):
     return beats
 
 
+def read_steps(run_dir):
+    path = run_dir / "steps.txt"
+    if not path.exists():
+        return None
+    return dict(tuple(int(w) for w in line.split()) for line in path.read_text().split("\n") if line)
+
+
 def compare(run_dir):
     run_dir = Path(run_dir)
+    steps = read_steps(run_dir)
     afe = np.loadtxt(run_dir / "afe.txt", dtype=np.int64).reshape(-1, 2, 4)
     afe = np.transpose(afe, (1, 0, 2))
     sectors = read_sectors(run_dir)
@@ -88,6 +98,14 @@ def compare(run_dir):
                             f"model {exp['qe'] + END_LATENCY}")
         if exp["slips"] != s["slips"] and s["slot"]:
             problems.append(f"slips {s['slips']}, model {exp['slips']}")
+        # The first LOOP_DELAY clocks of a run take the nominal step, not the loop's
+        if steps is not None:
+            bad = [q for q, step in exp["steps"].items()
+                   if q >= model.LOOP_DELAY and steps.get(start + q + STEP_LAG) != step]
+            if bad:
+                problems.append(f"loop step differs in {len(bad)} clocks, first at sector clock "
+                                f"{bad[0]}: {steps.get(start + bad[0] + STEP_LAG)} vs "
+                                f"{exp['steps'][bad[0]]}")
         data = s["slot"] and exp["length"] > 0
         if not data:
             if len(got) != 1 or not got[0]["empty"] or got[0]["status"] != status:

@@ -28,6 +28,7 @@ TESTS = [
     ("abort_restart", 16),
     ("slip", 17),
     ("gate_rise", 18),
+    ("integ_clamp", 19),
 ]
 
 # Cases that may fail without failing the run, each with its reason

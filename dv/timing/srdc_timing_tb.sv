@@ -297,9 +297,22 @@ module srdc_timing_tb;
 
   int sym_lo;
 
+  // Sawtooth of SawPeriod samples from -SawLow to SawHigh, rising in sector 0 and falling after
+  localparam int SawPeriod = 16;
+  localparam real SawHigh = 90.0;
+  localparam real SawLow = 10.0;
+  bit sawtooth;
+  bit saw_falling;
+
   function automatic byte adc_sample(real t, int reader, longint n);
     real acc;
     int  value;
+    if (sawtooth) begin
+      int k;
+      k = int'(n % SawPeriod);
+      if (saw_falling) k = SawPeriod - 1 - k;
+      return byte'(int'(-SawLow + (SawHigh + SawLow) * real'(k) / real'(SawPeriod - 1)));
+    end
     acc = 0.0;
     while (sym_lo + 1 < num_syms && sym_time[sym_lo] < t - 8.0) sym_lo++;
     for (int i = sym_lo; i < num_syms && sym_time[i] < t + 8.0; i++) begin
@@ -360,12 +373,18 @@ module srdc_timing_tb;
   int sync_lanes[4];
   int freeze_clocks;
   int clamp_clocks;
+  int integ_top_clocks;
+  int integ_bottom_clocks;
   int rtl_fd;
+  int step_fd;
   int dbg_fd;
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
       clk_count <= clk_count + 1;
+      if (step_fd != 0) begin
+        $fwrite(step_fd, "%0d %0d\n", clk_count, dut.u_timing.step_loop[1]);
+      end
       if (afe_fd != 0) begin
         for (int i = 0; i < SamplesPerClk; i++) begin
           $fwrite(afe_fd, "%0d ", int'($signed(afe_r0_i[i])));
@@ -394,6 +413,8 @@ module srdc_timing_tb;
       end
       if (dut.ing_freeze) freeze_clocks++;
       if ($signed(dut.u_timing.u_loop.step_sum_q) < $signed(28'(1 << PhaseFrac))) clamp_clocks++;
+      if ($signed(dut.u_timing.u_loop.integ_q) == (1 <<< (IntegW - 1)) - 1) integ_top_clocks++;
+      if ($signed(dut.u_timing.u_loop.integ_q) == -(1 <<< (IntegW - 1))) integ_bottom_clocks++;
       if (sec_start_i) start_clk[cur_sector] = clk_count;
       if (sec_end_o) end_clk[cur_sector] = clk_count;
       if (sec_abort_i) end_clk[cur_sector] = -1;
@@ -515,6 +536,7 @@ module srdc_timing_tb;
         end
       end
       cur_sector = s;
+      saw_falling = (s != 0);
       in_sector = 1'b1;
       sec_ctx_i.desc.tag = 16'(sectors[s].tag);
       sec_ctx_i.desc.mode = sectors[s].mode;
@@ -746,6 +768,27 @@ module srdc_timing_tb;
         sectors[num_sectors].gap = 300;
         num_sectors++;
       end
+      "integ_clamp": begin
+        // A sawtooth input gives a Mueller-Muller error of one sign at any phase, rising ramps a
+        // positive one and falling ramps a negative one. With both integral shifts at 0 and the
+        // gears 3,200 clocks away, the integrator runs into its upper limit in the first sector
+        // and into its lower limit in the second, which starts from zero because the first never
+        // reached its first narrow gear. Both are dual-reader, because the conventional detector
+        // drops the terms of the sawtooth's weak samples in tracking and barely moves. The
+        // baseline loop is off so that it keeps the offset.
+        for (int i = 0; i < 2; i++) begin
+          sectors[num_sectors] = new_sector(ModeDual, 3500, 240 + i);
+          sectors[num_sectors].destroy_mark = 1'b1;
+          sectors[num_sectors].cfg.sync_tol = 4'd0;
+          sectors[num_sectors].cfg.bl_shift = 4'd0;
+          sectors[num_sectors].cfg.acq_len = 16'd400;
+          sectors[num_sectors].cfg.nco_step = 24'h6C_CCCD;
+          sectors[num_sectors].cfg.acq_ki_shift = 4'd0;
+          sectors[num_sectors].cfg.trk_ki_shift = 4'd0;
+          num_sectors++;
+        end
+        sawtooth = 1'b1;
+      end
       "slip": begin
         // 0.55 of a column in the second sector, which takes the first one's integrator over.
         // The loop settles a column off, 0.45 of a column the other way.
@@ -821,7 +864,8 @@ module srdc_timing_tb;
       end
       // Without the integrator hold the acquisition is rough, and after a slip the columns are
       // one off, so only the model counts there
-      if (test_name != "no_hold" && test_name != "slip" && lane_checked[s] > 0 &&
+      if (test_name != "no_hold" && test_name != "slip" && test_name != "integ_clamp" &&
+          lane_checked[s] > 0 &&
           sign_errs[s] * 33 > lane_checked[s])
       begin
         $display("ERROR: sector %0d: %0d of %0d slicer signs differ from the written bits", s,
@@ -834,6 +878,12 @@ module srdc_timing_tb;
           lane_checked[s], slips_seen[s], erased_seen[s]);
     end
     $display("step clamped in %0d clocks, loops frozen in %0d clocks", clamp_clocks, freeze_clocks);
+    $display("integrator at its upper limit in %0d clocks, at its lower limit in %0d clocks",
+             integ_top_clocks, integ_bottom_clocks);
+    if (test_name == "integ_clamp" && (integ_top_clocks == 0 || integ_bottom_clocks == 0)) begin
+      $display("ERROR: the integrator did not reach both limits");
+      errors++;
+    end
     if (test_name == "srtr" && clamp_clocks == 0) begin
       $display("ERROR: the acquisition never reached the step clamp");
       errors++;
@@ -943,6 +993,8 @@ module srdc_timing_tb;
     if (dump_dir != "") begin
       afe_fd = $fopen({dump_dir, "/afe.txt"}, "w");
       rtl_fd = $fopen({dump_dir, "/rtl.txt"}, "w");
+      // The loop step of every clock, which the model comparison checks where the lanes are empty
+      if (test_name == "integ_clamp") step_fd = $fopen({dump_dir, "/steps.txt"}, "w");
     end
     repeat (5) @(posedge clk_i);
     @(negedge clk_i);
@@ -953,6 +1005,7 @@ module srdc_timing_tb;
     if (dump_dir != "") begin
       $fclose(afe_fd);
       $fclose(rtl_fd);
+      if (step_fd != 0) $fclose(step_fd);
       write_sectors();
     end
     if (errors == 0) begin
