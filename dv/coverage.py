@@ -247,13 +247,13 @@ def write_missed(points, out):
 
 
 def cover_points(points):
-    """Test-plan cover points (top-level testbench) and design cover points (RTL), with their hit
-    counts."""
+    """Test-plan cover points (any testbench under dv/) and design cover points (RTL), with their
+    hit counts."""
     plan, design = {}, {}
     for (name, line, _, kind, comment), count in points.items():
-        if kind != "user" or not name.startswith(("dv/tb/", "rtl/")):
+        if kind != "user" or not name.startswith(("dv/", "rtl/")):
             continue
-        target = plan if name.startswith("dv/tb/") else design
+        target = plan if name.startswith("dv/") else design
         label = f"{comment} ({name}:{line})"
         target[label] = target.get(label, 0) + count
     return plan, design

@@ -2,6 +2,7 @@
 module tb_eq;
   import srdc_pkg::*;
   import srdc_eq_pkg::*;
+  `include "srdc_assert.svh"
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -402,5 +403,8 @@ module tb_eq;
     $fclose(out_fd);
     $finish;
   end
+
+  // Test-plan cover point: entries of a closed sector dropped
+  `SRDC_COVER(CoverEqStaleEntry, dut.u_ctrl.stale, clk, rst_n)
 
 endmodule
