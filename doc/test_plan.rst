@@ -96,7 +96,11 @@ Unit testbenches
        which takes the integrator over, and expects at least one counted
        slip there and none in the first. ``gate_rise`` starts the second of
        two sectors at a gate rise after a normal end, and its lanes must
-       match the model run from a zero integrator.
+       match the model run from a zero integrator. ``integ_clamp`` runs a
+       dual-reader and a conventional sector with both integral shifts at 0
+       and ``acq_len`` 1, which makes the loop unstable. The integrator must
+       sit at its upper and at its lower limit in some clocks, and the lanes
+       must match the model.
    * - Ingress
      - ``make test-ingress``
      - Constant input with fast loops: the baseline driven past either rail
@@ -288,6 +292,14 @@ that a segment stream keeps one bank.
        normally and the third be ``ABANDONED``. The next read must start
        with a fresh loop, decode within the bit-error limit, and count no
        loop slip.
+   * - ``pair_lost``
+     - 257 one-sector reads whose descriptors are held back until the last
+       gate fall. The first 255 sectors become ``DESC_LATE`` and are owed a
+       descriptor, the 256th gives up pairing and the 257th read must start
+       no sector. ``STATUS.PAIR_LOST`` must be set then and after all 257
+       descriptors are retired ``DESC_LATE``. A datapath reset must clear
+       it, and the next read, whose descriptor comes after the reset, must
+       pair and decode.
 
 Lock limits
 -----------
@@ -772,11 +784,10 @@ lcov), the per-file table (``summary.txt``), every point not hit
 Results
 ~~~~~~~
 
-The figures below come from the data that ``make test`` left, read by
-``make coverage`` (4 seconds). With four jobs on a machine loaded about
-twice over, ``make test-top`` took 21 minutes: 14 to build the testbench
-and 7 for the 67 tests, whose job times add up to 26 minutes, mostly in the
-model (the simulations took 111 seconds of CPU in all).
+The figures below come from the data that the unit runners and
+``make test-top`` (each with its coverage switch, as ``make test`` runs
+them) left, read by ``make coverage`` in 5 seconds. With two jobs,
+``make test-top`` ran the 68 tests in 9 minutes on a built testbench.
 
 .. list-table::
    :header-rows: 1
@@ -787,13 +798,13 @@ model (the simulations took 111 seconds of CPU in all).
      - Measured
    * - Line points
      - 90%
-     - 818 of 820 (99.8%)
+     - 834 of 834 (100%)
    * - Branch points
      - 90%
-     - 833 of 842 (98.9%)
+     - 853 of 862 (99.0%)
    * - Test-plan cover points
      - all
-     - 39 of 39, one more excluded
+     - 56 of 56, one more excluded
 
 Every file not listed below has all its points hit.
 
@@ -805,9 +816,13 @@ Every file not listed below has all its points hit.
      - Lines, branches
      - Points not hit
    * - ``srdc_timing_loop.sv``
-     - 95.5%, 97.5%
-     - Saturation of the loop integrator, the run clock count held at its
-       maximum, and a slip length above 15.
+     - 100%, 97.5%
+     - The run clock count held at its maximum, and a slip length above 15.
+       The count cannot reach its maximum (2^21 - 1) through the front
+       end's ports. A run ends at its sector's end, which the extent puts at
+       most about 262,200 clocks after the run start, with every field at
+       its largest (65,535 preamble and data columns in SRTR mode at four
+       samples per recovered sample).
    * - ``srdc_regs.sv``
      - 100%, 95.0%
      - A global counter at its maximum, and a ``STATUS`` write with
@@ -861,8 +876,11 @@ The test-plan cover points are in ``dv/tb/srdc_tb_cover.sv``, which is bound
 into ``srdc_top`` in the coverage build only, because it reaches into the
 design by hierarchical names. Since ``make test`` builds with coverage, a
 renamed signal stops ``make test``, while ``make test-long`` and the mutant
-runs build without the file. The design's own cover points in the RTL are
-listed by the script but not required.
+runs build without the file. A case that only a unit testbench reaches has
+its cover point in that testbench (``CoverEqStaleEntry`` in
+``dv/eq/tb_eq.sv``), and the script counts the cover points of every file
+under ``dv/`` as test-plan points. The design's own cover points in the RTL
+are listed by the script but not required.
 
 .. list-table::
    :header-rows: 1
@@ -899,3 +917,35 @@ listed by the script but not required.
      - The segment length classes of the ``lengths`` test: a last body of 1,
        2 to 62, 63, 64, 65, 66 to 1,023 and 1,024 columns, and a tail cut
        short or complete.
+   * - ``CoverSyncDeadline``, ``CoverDeadlineAbandoned``
+     - A sector reaches its sync deadline without a descriptor, and the
+       record after its ``DESC_LATE`` record is the ``ABANDONED`` rest of
+       its read.
+   * - ``CoverPairLost``, ``CoverPairLostCleared``
+     - ``STATUS.PAIR_LOST`` rises, and falls at a datapath reset.
+   * - ``CoverLoopFreshGateRise``
+     - A sector starts at a gate rise after a sector without ``last``, so
+       only ``sec_first`` starts its loop from a zero integrator.
+   * - ``CoverLoopCarrySettled``, ``CoverLoopCarryShort``
+     - At the start of a back-to-back sector the loop hands on the
+       integrator of a run that reached its first narrow gear, and the start
+       value of a run that did not.
+   * - ``CoverWindowEarly``, ``CoverWindowSeven``
+     - A complete estimator window that is neither erased nor dropped, with
+       fewer than six windows of its sector before it, and with six or more,
+       so that the decision sums seven windows.
+   * - ``CoverWindowErased``, ``CoverWindowDropped``
+     - A window erased by its excluded columns, and a window that decides
+       nothing because the elastic buffer dropped a beat of it (a sector
+       cut with ``OVERRUN``).
+   * - ``CoverDualBinMove``, ``CoverSrtrBinMove``
+     - A decision that moves the bin in force, in dual-reader mode and from
+       the SRTR energy ratio.
+   * - ``CoverDualHysteresisHold``, ``CoverSrtrHysteresisHold``
+     - A decision whose count differs from the bin in force, which the
+       hysteresis keeps, in each mode.
+   * - ``CoverSrtrBankAuto``
+     - An SRTR window gives the bank entry of a later segment
+       (``bank_auto``).
+   * - ``CoverEqStaleEntry``
+     - The equalizer drops a bank entry left for a sector it has closed.
