@@ -42,8 +42,9 @@ package srdc_est_pkg;
   localparam int unsigned EnergyShift = 4;
   localparam int unsigned EnergyMax = 1023;
 
-  // Beats wait this long before the arithmetic, so the new sector's words are in place
-  localparam int unsigned InDelay = 4;
+  // Beats wait this long before the arithmetic, so the new sector's words are in place. Three
+  // clocks is the least that lets a data beat right after the history beats find them.
+  localparam int unsigned InDelay = 3;
 
   typedef logic signed [DecTapW-1:0] dec_tap_t;
   typedef logic signed [WeightW-1:0] weight_t;

@@ -6,7 +6,9 @@
 // summed over 256-column windows aligned to column 0. The pipeline takes four
 // columns a clock and is skewed by two columns, so the step of beat j completes
 // the products of columns 4j-2 to 4j+1, and one extra step follows a sector's
-// last beat. Every finished window leaves with its seven-window sums.
+// last beat. The slicer takes two clocks, one for each lane's tap sums and one
+// for their total, so the delay line in front of it is one clock shorter. Every
+// finished window leaves with its seven-window sums.
 module srdc_offset_est
   import srdc_pkg::*;
   import srdc_est_pkg::*;
@@ -238,7 +240,7 @@ module srdc_offset_est
   logic [InDelay-1:0] dl_drop_q;
   logic z_drop;
   logic z_drop_keep_q;
-  logic [3:0] drop_pipe_q;
+  logic [4:0] drop_pipe_q;
   logic b_drop_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -252,7 +254,7 @@ module srdc_offset_est
       drop_pipe_q   <= '0;
     end else begin
       dl_drop_q   <= {dl_drop_q[InDelay-2:0], beat_data && drop_i};
-      drop_pipe_q <= {drop_pipe_q[2:0], z_drop};
+      drop_pipe_q <= {drop_pipe_q[3:0], z_drop};
       if (dl_valid_q[InDelay-1]) begin
         z_drop_keep_q <= dl_drop_q[InDelay-1];
       end
@@ -272,7 +274,7 @@ module srdc_offset_est
   logic [7:0] z_erase;
   logic [3:0] z_excl;
   est_col_t [5:0] z_cols;
-  est_dec_t [3:0][NumTracks-1:0] z_dec;
+  logic signed [3:0][NumTracks-1:0][NumLanes-1:0][SumW-1:0] z_sum;
   logic [StepW-1:0] z_step_idx_q;
 
   assign z_beat = dl_q[InDelay-1];
@@ -329,18 +331,42 @@ module srdc_offset_est
 
     for (int i = 0; i < 4; i++) begin
       for (int t = 0; t < NumTracks; t++) begin
-        logic signed [SumW-1:0] z;
-        z = '0;
+        z_sum[i][t][0] = '0;
+        z_sum[i][t][1] = '0;
         for (int k = 0; k < 3; k++) begin
-          z += SumW'($signed(z_set.dec[t][0][k])) * SumW'($signed(z_cols[i+k].x0));
-          z += SumW'($signed(z_set.dec[t][1][k])) * SumW'($signed(z_cols[i+k].x1));
+          z_sum[i][t][0] += SumW'($signed(z_set.dec[t][0][k])) * SumW'($signed(z_cols[i+k].x0));
+          z_sum[i][t][1] += SumW'($signed(z_set.dec[t][1][k])) * SumW'($signed(z_cols[i+k].x1));
         end
-        if (!z_cols[i+1].valid) begin
-          z_dec[i][t] = 2'sd0;
+      end
+    end
+  end
+
+  // Lane sums registered, then added and sliced
+  logic p_step_q;
+  logic p_first_q;
+  logic p_tail_q;
+  logic p_par_q;
+  logic [StepW-1:0] p_step_idx_q;
+  est_col_t [3:0] p_cols_q;
+  logic p_valid4_q;
+  logic [3:0] p_excl_q;
+  logic signed [3:0][NumTracks-1:0][NumLanes-1:0][SumW-1:0] p_sum_q;
+  est_dec_t [3:0][NumTracks-1:0] p_dec;
+  logic [4:1] p_valid;
+
+  assign p_valid = {p_valid4_q, p_cols_q[3].valid, p_cols_q[2].valid, p_cols_q[1].valid};
+
+  always_comb begin
+    for (int i = 0; i < 4; i++) begin
+      for (int t = 0; t < NumTracks; t++) begin
+        logic signed [SumW-1:0] z;
+        z = p_sum_q[i][t][0] + p_sum_q[i][t][1];
+        if (!p_valid[i+1]) begin
+          p_dec[i][t] = 2'sd0;
         end else if (z[SumW-1]) begin
-          z_dec[i][t] = -2'sd1;
+          p_dec[i][t] = -2'sd1;
         end else begin
-          z_dec[i][t] = 2'sd1;
+          p_dec[i][t] = 2'sd1;
         end
       end
     end
@@ -357,12 +383,15 @@ module srdc_offset_est
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      p_step_q     <= 1'b0;
       e_step_q     <= 1'b0;
       z_step_idx_q <= '0;
     end else if (flush_i) begin
+      p_step_q <= 1'b0;
       e_step_q <= 1'b0;
     end else begin
-      e_step_q <= z_step;
+      p_step_q <= z_step;
+      e_step_q <= p_step_q;
       if (z_step) begin
         z_step_idx_q <= z_first ? '0 : z_step_idx_q + 1'b1;
       end
@@ -373,13 +402,26 @@ module srdc_offset_est
     if (z_step) begin
       z_keep_q       <= z_cols[5:4];
       z_erase_keep_q <= z_erase[5:4];
-      e_excl_q       <= z_excl;
-      e_first_q      <= z_first;
-      e_tail_q       <= z_tail;
-      e_par_q        <= z_par;
-      e_step_idx_q   <= z_first ? '0 : z_step_idx_q + 1'b1;
-      e_cols_q       <= z_cols[3:0];
-      e_dec_q        <= z_dec;
+      p_excl_q       <= z_excl;
+      p_first_q      <= z_first;
+      p_tail_q       <= z_tail;
+      p_par_q        <= z_par;
+      p_step_idx_q   <= z_first ? '0 : z_step_idx_q + 1'b1;
+      p_cols_q       <= z_cols[3:0];
+      p_valid4_q     <= z_cols[4].valid;
+      p_sum_q        <= z_sum;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p_step_q) begin
+      e_excl_q     <= p_excl_q;
+      e_first_q    <= p_first_q;
+      e_tail_q     <= p_tail_q;
+      e_par_q      <= p_par_q;
+      e_step_idx_q <= p_step_idx_q;
+      e_cols_q     <= p_cols_q;
+      e_dec_q      <= p_dec;
     end
   end
 
@@ -649,7 +691,7 @@ module srdc_offset_est
       b_complete_q <= a_complete_q;
       b_erased_q   <= a_erased;
       b_push_q     <= a_push_col_q && (a_step_idx_q[7:0] == '0);
-      b_drop_q     <= drop_pipe_q[3];
+      b_drop_q     <= drop_pipe_q[4];
       b_seg_q      <= SegIdxW'(a_step_idx_q >> 8);
       b_sum_q      <= a_sum;
     end
