@@ -525,9 +525,11 @@ Errors and their outcomes
        ``CNT_EB_LOST`` counts it. See below.
 
 The elastic buffer holds 128 beats (512 columns) of lane samples for the
-equalizer. A beat written while the buffer holds 128 beats that the equalizer
-still needs would overwrite one of them, so it is dropped instead, and so is
-every later beat of the same sector. The sector's end is then its last kept
+equalizer. A beat becomes free one clock after the equalizer stops needing
+it, because the buffer registers the equalizer's oldest needed position
+before it compares. A beat written while the buffer holds 128 beats that are
+not yet free is dropped instead, and so is every later beat of the same
+sector. The sector's end is then its last kept
 beat. It is equalized and detected as a sector of that many full beats, with
 zero samples after them, and its packet carries ``OVERRUN``. The columns near
 the cut therefore differ from those of the uncut sector. The next sector

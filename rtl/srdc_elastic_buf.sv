@@ -6,7 +6,9 @@
 // reads beats at any position it still holds, so overlap columns are read once
 // for each neighbouring segment. It reports how far it still needs the data.
 // A beat that finds the RAM full is dropped with the rest of its sector, and the
-// sector's end record then counts only the beats kept and carries OVERRUN.
+// sector's end record then counts only the beats kept and carries OVERRUN. The
+// oldest needed position is registered before the fill compare, so a beat is
+// free one clock after the equalizer lets it go.
 module srdc_elastic_buf
   import srdc_pkg::*;
   import srdc_eq_pkg::*;
@@ -76,16 +78,28 @@ module srdc_elastic_buf
   assign sector_open  = beat_write && fe_beat_i.hist && !in_sector_q;
   assign sector_close = beat_write && fe_beat_i.eos;
 
-  // Room against the oldest beat the equalizer still needs
+  // Room against the oldest beat the equalizer needed a clock ago. That position never moves
+  // back, so the registered one can only make the buffer look fuller than it is.
   logic [EbPtrW-1:0] keep_ptr;
+  logic [EbPtrW-1:0] keep_ptr_q;
   logic [EbPtrW-1:0] fill;
 
   assign keep_ptr = keep_valid_i ? keep_ptr_i : (sec_valid_o ? sec_o.base : wr_ptr_q);
-  assign fill = wr_ptr_q - keep_ptr;
+  assign fill = wr_ptr_q - keep_ptr_q;
   assign room = 32'(fill) < EbDepth;
   assign store = beat_write && !dropping_q && room;
   assign lose = beat_write && !dropping_q && !room;
   assign cut = dropping_q || lose;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      keep_ptr_q <= '0;
+    end else if (flush_i) begin
+      keep_ptr_q <= '0;
+    end else begin
+      keep_ptr_q <= keep_ptr;
+    end
+  end
 
   // Columns past the end of the sector read as zero
   always_comb begin
@@ -243,6 +257,7 @@ module srdc_elastic_buf
   `SRDC_ASSERT(NoWriteWhenFull, store |-> room, clk_i, rst_ni)
   `SRDC_ASSERT(DropOnlyInSector, dropping_q |-> in_sector_q, clk_i, rst_ni)
   `SRDC_ASSERT(FillInRange, 32'(fill) <= EbDepth, clk_i, rst_ni)
+  `SRDC_ASSERT(KeepNeverBack, (keep_ptr - keep_ptr_q) <= (wr_ptr_q - keep_ptr_q), clk_i, rst_ni)
   `SRDC_ASSERT(NoSectorRecordOverflow, (sector_open || beat_empty) |-> !sec_full, clk_i, rst_ni)
   `SRDC_ASSERT(NoEndRecordOverflow, sector_close |-> !end_full, clk_i, rst_ni)
   `SRDC_ASSERT(EndRecordsFollowStarts, 32'(end_count) <= 32'(sec_count) + 1, clk_i, rst_ni)
