@@ -248,9 +248,11 @@ time the step is 2,048 columns old. A window's products are complete two
 columns after its end, so our pipeline is skewed by two columns and runs one
 extra step after a sector's last beat. Each sector's words (decision filters,
 weights and the hysteresis of its mode) are read from the threshold table at its first
-history beat into one of two register sets, and the beats wait four clocks in
+history beat into one of two register sets, and the beats wait three clocks in
 a delay line so that the words are in place before the first column reaches
-the slicer. The previous sector keeps its own set while its last columns
+the slicer. The slicer registers the columns and the sector's taps before
+it multiplies, which takes the tail flag and the set selection out of the
+filter's clock. The previous sector keeps its own set while its last columns
 drain.
 
 Every finished window streams seventeen threshold words of its mode through

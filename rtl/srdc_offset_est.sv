@@ -6,8 +6,8 @@
 // summed over 256-column windows aligned to column 0. The pipeline takes four
 // columns a clock and is skewed by two columns, so the step of beat j completes
 // the products of columns 4j-2 to 4j+1, and one extra step follows a sector's
-// last beat. The slicer takes two clocks, one for each lane's tap sums and one
-// for their total, so the delay line in front of it is one clock shorter. Every
+// last beat. The slicer registers its columns and the sector's taps before it
+// multiplies, so the delay line in front of it is one clock shorter. Every
 // finished window leaves with its seven-window sums.
 module srdc_offset_est
   import srdc_pkg::*;
@@ -274,7 +274,6 @@ module srdc_offset_est
   logic [7:0] z_erase;
   logic [3:0] z_excl;
   est_col_t [5:0] z_cols;
-  logic signed [3:0][NumTracks-1:0][NumLanes-1:0][SumW-1:0] z_sum;
   logic [StepW-1:0] z_step_idx_q;
 
   assign z_beat = dl_q[InDelay-1];
@@ -328,40 +327,31 @@ module srdc_offset_est
     for (int i = 0; i < 4; i++) begin
       z_excl[i] = |z_erase[i+:5];
     end
-
-    for (int i = 0; i < 4; i++) begin
-      for (int t = 0; t < NumTracks; t++) begin
-        z_sum[i][t][0] = '0;
-        z_sum[i][t][1] = '0;
-        for (int k = 0; k < 3; k++) begin
-          z_sum[i][t][0] += SumW'($signed(z_set.dec[t][0][k])) * SumW'($signed(z_cols[i+k].x0));
-          z_sum[i][t][1] += SumW'($signed(z_set.dec[t][1][k])) * SumW'($signed(z_cols[i+k].x1));
-        end
-      end
-    end
   end
 
-  // Lane sums registered, then added and sliced
+  // Columns and taps registered, then the filter sums and their signs
   logic p_step_q;
   logic p_first_q;
   logic p_tail_q;
   logic p_par_q;
   logic [StepW-1:0] p_step_idx_q;
-  est_col_t [3:0] p_cols_q;
-  logic p_valid4_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  est_col_t [5:0] p_cols_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  dec_tap_t [NumTracks-1:0][NumLanes-1:0][2:0] p_taps_q;
   logic [3:0] p_excl_q;
-  logic signed [3:0][NumTracks-1:0][NumLanes-1:0][SumW-1:0] p_sum_q;
   est_dec_t [3:0][NumTracks-1:0] p_dec;
-  logic [4:1] p_valid;
-
-  assign p_valid = {p_valid4_q, p_cols_q[3].valid, p_cols_q[2].valid, p_cols_q[1].valid};
 
   always_comb begin
     for (int i = 0; i < 4; i++) begin
       for (int t = 0; t < NumTracks; t++) begin
         logic signed [SumW-1:0] z;
-        z = p_sum_q[i][t][0] + p_sum_q[i][t][1];
-        if (!p_valid[i+1]) begin
+        z = '0;
+        for (int k = 0; k < 3; k++) begin
+          z += SumW'($signed(p_taps_q[t][0][k])) * SumW'($signed(p_cols_q[i+k].x0));
+          z += SumW'($signed(p_taps_q[t][1][k])) * SumW'($signed(p_cols_q[i+k].x1));
+        end
+        if (!p_cols_q[i+1].valid) begin
           p_dec[i][t] = 2'sd0;
         end else if (z[SumW-1]) begin
           p_dec[i][t] = -2'sd1;
@@ -407,9 +397,8 @@ module srdc_offset_est
       p_tail_q       <= z_tail;
       p_par_q        <= z_par;
       p_step_idx_q   <= z_first ? '0 : z_step_idx_q + 1'b1;
-      p_cols_q       <= z_cols[3:0];
-      p_valid4_q     <= z_cols[4].valid;
-      p_sum_q        <= z_sum;
+      p_cols_q       <= z_cols;
+      p_taps_q       <= z_set.dec;
     end
   end
 
@@ -420,7 +409,7 @@ module srdc_offset_est
       e_tail_q     <= p_tail_q;
       e_par_q      <= p_par_q;
       e_step_idx_q <= p_step_idx_q;
-      e_cols_q     <= p_cols_q;
+      e_cols_q     <= p_cols_q[3:0];
       e_dec_q      <= p_dec;
     end
   end
