@@ -106,8 +106,6 @@ module srdc_timing_loop
   end
 
   // Clock error, gains and shifted terms
-  logic signed [TermW-1:0] term_q [SamplesPerClk];
-  logic signed [TermW-1:0] term1_q[SamplesPerClk];
   logic live_q, dual_q, first_q, fresh_q, frozen_q, same_step_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -135,11 +133,6 @@ module srdc_timing_loop
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    term_q  <= term_d;
-    term1_q <= term1_d;
-  end
-
   logic signed [ErrW-1:0] err_sum, err_use;
   logic [RunW-1:0] run_clk_q, run_idx, run_inc, idx_next;
   logic acq_next, hold_next, gear1_next, gear2_next;
@@ -148,21 +141,26 @@ module srdc_timing_loop
   logic signed [SumW-1:0] prop_term;
   logic signed [IntegW+1:0] integ_shifted, integ_step;
 
-  logic signed [ErrW:0] term_total;
-  logic [SamplesPerClk-1:0] drop_q;
+  logic signed [ErrW:0] term_total_d, term_total_q;
+  logic [SamplesPerClk-1:0] drop_d;
 
-  // Both readers' terms are halved together, so the error keeps the scale of one reader
+  // The terms are summed ahead of their register, which leaves the error clock only the gain
+  // shifts. Both readers' terms are halved together, so the error keeps the scale of one reader.
   always_comb begin
-    term_total = '0;
+    term_total_d = '0;
     for (int j = 0; j < SamplesPerClk; j++) begin
-      if (!drop_q[j]) begin
-        term_total += (ErrW + 1)'(term_q[j]);
+      if (!drop_d[j]) begin
+        term_total_d += (ErrW + 1)'(term_d[j]);
       end
-      term_total += (ErrW + 1)'(term1_q[j]);
+      term_total_d += (ErrW + 1)'(term1_d[j]);
     end
   end
 
-  assign err_sum = dual_q ? ErrW'(term_total >>> 1) : ErrW'(term_total);
+  always_ff @(posedge clk_i) begin
+    term_total_q <= term_total_d;
+  end
+
+  assign err_sum = dual_q ? ErrW'(term_total_q >>> 1) : ErrW'(term_total_q);
   assign err_use = (live_q && !frozen_q) ? err_sum : '0;
   assign run_idx = first_q ? '0 : run_clk_q;
   assign run_inc = (&run_idx) ? run_idx : run_idx + 1'b1;
@@ -211,9 +209,7 @@ module srdc_timing_loop
   // because their slicer decisions are often wrong. Once acquisition is over we drop every
   // term with a sample below half the slicer level. The preamble is acquired without this
   // gate, because near the wrong phase it would drop the terms that pull the loop in.
-  always_ff @(posedge clk_i) begin
-    drop_q <= (conv_i && !acq_next) ? weak_d : '0;
-  end
+  assign drop_d = (conv_i && !acq_next) ? weak_d : '0;
 
   assign prop_term = (SumW'(err_use) <<< PropScale) >>> kp_shift_q;
   assign integ_shifted = ((IntegW + 2)'(err_use) <<< IntegScale) >>> ki_shift_q;
