@@ -141,26 +141,29 @@ module srdc_timing_loop
   logic signed [SumW-1:0] prop_term;
   logic signed [IntegW+1:0] integ_shifted, integ_step;
 
-  logic signed [ErrW:0] term_total_d, term_total_q;
-  logic [SamplesPerClk-1:0] drop_d;
+  logic signed [ErrW:0] all_total_d, all_total_q, strong_total_d, strong_total_q, term_total;
+  logic drop_weak_q;
 
-  // The terms are summed ahead of their register, which leaves the error clock only the gain
-  // shifts. Both readers' terms are halved together, so the error keeps the scale of one reader.
+  // The terms are summed ahead of their register, once with every term and once without the
+  // weak ones, and the gate only picks one of the two sums. That leaves the error clock a
+  // select and the gain shifts, and keeps the run counter out of the sums.
   always_comb begin
-    term_total_d = '0;
+    all_total_d = '0;
+    strong_total_d = '0;
     for (int j = 0; j < SamplesPerClk; j++) begin
-      if (!drop_d[j]) begin
-        term_total_d += (ErrW + 1)'(term_d[j]);
-      end
-      term_total_d += (ErrW + 1)'(term1_d[j]);
+      all_total_d += (ErrW + 1)'(term_d[j]) + (ErrW + 1)'(term1_d[j]);
+      strong_total_d += (weak_d[j] ? '0 : (ErrW + 1)'(term_d[j])) + (ErrW + 1)'(term1_d[j]);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    term_total_q <= term_total_d;
+    all_total_q <= all_total_d;
+    strong_total_q <= strong_total_d;
   end
 
-  assign err_sum = dual_q ? ErrW'(term_total_q >>> 1) : ErrW'(term_total_q);
+  // Both readers' terms are halved together, so the error keeps the scale of one reader
+  assign term_total = drop_weak_q ? strong_total_q : all_total_q;
+  assign err_sum = dual_q ? ErrW'(term_total >>> 1) : ErrW'(term_total);
   assign err_use = (live_q && !frozen_q) ? err_sum : '0;
   assign run_idx = first_q ? '0 : run_clk_q;
   assign run_inc = (&run_idx) ? run_idx : run_idx + 1'b1;
@@ -209,7 +212,9 @@ module srdc_timing_loop
   // because their slicer decisions are often wrong. Once acquisition is over we drop every
   // term with a sample below half the slicer level. The preamble is acquired without this
   // gate, because near the wrong phase it would drop the terms that pull the loop in.
-  assign drop_d = (conv_i && !acq_next) ? weak_d : '0;
+  always_ff @(posedge clk_i) begin
+    drop_weak_q <= conv_i && !acq_next;
+  end
 
   assign prop_term = (SumW'(err_use) <<< PropScale) >>> kp_shift_q;
   assign integ_shifted = ((IntegW + 2)'(err_use) <<< IntegScale) >>> ki_shift_q;
