@@ -142,20 +142,22 @@ from, so the estimate of the last long run travels through it unchanged.
 
 The loop works out its gains one clock ahead. The run index of the next
 clock and the configuration give the acquisition and hold flags, the gear
-and both shift amounts, and the conventional-mode mask of weak terms, all
-into registers. The error clock then has only the term sum and a barrel
-shift in front of ``prop_q`` and ``integ_step_q``. The configuration used
+and both shift amounts, and the conventional-mode gate of weak terms, all
+into registers. The terms are summed before their register, once in full and
+once without the weak terms, and the gate picks one of the two sums. The
+error clock then has only that select and a barrel shift in front of
+``prop_q`` and ``integ_step_q``. The configuration used
 there is one clock old, which matters only for the last errors of the
 previous run after the next run has started at the input, and the loop
 drops that work at the run start. Synthesized alone
 (``make synth SRDC_FILELIST=srdc_frontend.f SRDC_TOP=srdc_frontend``), the
-front end is about 75,600 cells and 9,645 um2, of which the loop takes 6,150
-cells, and it meets 600 MHz at the slow corner before placement with 14.8 ps
-to spare. The worst paths all run from ``term_q`` through the term sum and
-the shift into ``integ_step_q`` and ``prop_q``. The slip excess
-accumulator has 324 ps to spare, so it was left as it is. The margin of the
-error clock is thin, and the term sum is the stage to split if placement
-takes it away.
+front end is about 76,200 cells and 9,710 um2, and it meets 600 MHz at the
+slow corner before placement with 88.9 ps to spare, from the ``flush_i``
+port into the gain shifts. Between registers the term sums keep 148.9 ps,
+the error clock into ``integ_step_q`` and ``prop_q`` more than 1 ns, and the
+integrator 398.1 ps. Before the sums moved ahead of their register the error
+clock kept only 14.8 ps. The slip excess accumulator had 324 ps to spare,
+so it was left as it is.
 
 Slips are found from inside the loop. We add up, clock by clock, how far the
 NCO step differs from a slow trend of the integrator (a one-pole filter of
@@ -402,9 +404,9 @@ the timing loop, from the run configuration through the gain selection and
 the barrel shifts into the proportional and integral terms. The gains are
 now selected one clock ahead from registers, and the front end synthesized
 alone (``make synth SRDC_FILELIST=srdc_frontend.f SRDC_TOP=srdc_frontend``)
-then meets 600 MHz with 14.8 ps to spare, at 75,600 cells. Its worst paths
-now run from the error terms through the term sum and the shifts, so the
-eight-term sum is the stage to split if placement eats the margin.
+then met 600 MHz with 14.8 ps to spare, at 75,600 cells, with its worst paths
+from the error terms through the term sum and the shifts. The sums now sit
+ahead of their register (see `Front end`_).
 
 We synthesized the whole design a second time, with the estimator, LMS, the
 slip counter and the registered gains in, but before the estimator's
@@ -417,8 +419,23 @@ tail flag through the side-term selection into the decision sums
 second runs from the elastic buffer's end-record FIFO through the cut and
 write decision into the write pointer, the fill count and the erasure-flag
 RAM. The ACS loop (+97.1 ps) and the decision-to-candidate stage (+596.4 ps)
-meet 600 MHz. Both
-failing groups need one more register stage, which has not been added yet.
+meet 600 MHz. The only other paths under +50 ps ran from the timing loop's
+error terms into ``prop_q`` and ``integ_step_q`` (+38.8 ps).
+
+Each of the two failing groups now has a register in its path. The estimator
+registers the slicer's columns and the selected taps before the filter sums,
+and takes the clock from its delay line, so every decision keeps its
+specified time. The tail flag and the set selection now end at those
+registers, and the filter sums start from them with 341.8 ps to spare when
+the estimator is synthesized alone. The elastic buffer registers the
+equalizer's oldest needed position before the fill compare. The path from
+the end-record FIFO through the equalizer's sequencing then ends at that
+register (+427.1 ps in ``make synth SRDC_FILELIST=srdc_eq2d.f
+SRDC_TOP=srdc_eq2d``), and the write decision starts from it (+681.5 ps
+into the write pointer). The cost is that a released beat is free one clock
+later, which the interface specification states. The error terms of the
+timing loop are summed ahead of their register (see `Front end`_).
+The whole design has not been synthesized again with these changes.
 
 Units alone
 ~~~~~~~~~~~
@@ -440,9 +457,9 @@ specification and 500 ps outside each port of a unit. Every unit meets
      - 17.4 ps
      - ACS step-0 flag to the decisions and path metrics
    * - ``srdc_frontend`` (``srdc_frontend.f``)
-     - 75,600
-     - 14.8 ps
-     - Timing loop error terms to ``integ_step_q``
+     - 76,200
+     - 88.9 ps
+     - ``flush_i`` to the timing loop's gain shifts
    * - ``srdc_eq_fir`` (``srdc_eq2d.f``)
      - 138,900
      - 18.3 ps
@@ -460,9 +477,13 @@ specification and 500 ps outside each port of a unit. Every unit meets
      - 214.6 ps
      - Segment header port to the working coefficients
    * - ``srdc_offset_est`` (``srdc_offset_est.f``)
-     - 30,600
-     - 170.8 ps
-     - Segment tail flag to the decision sums
+     - 33,200
+     - 244.6 ps
+     - Threshold word port to the decision operand
+   * - ``srdc_eq2d`` (``srdc_eq2d.f``)
+     - 202,400
+     - 232.4 ps
+     - End-record FIFO to the bank entry pop port
    * - ``srdc_sequencer`` (``srdc_seqregs.f``)
      - 25,900
      - 445.6 ps
