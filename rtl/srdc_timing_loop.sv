@@ -106,8 +106,6 @@ module srdc_timing_loop
   end
 
   // Clock error, gains and shifted terms
-  logic signed [TermW-1:0] term_q [SamplesPerClk];
-  logic signed [TermW-1:0] term1_q[SamplesPerClk];
   logic live_q, dual_q, first_q, fresh_q, frozen_q, same_step_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -135,11 +133,6 @@ module srdc_timing_loop
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    term_q  <= term_d;
-    term1_q <= term1_d;
-  end
-
   logic signed [ErrW-1:0] err_sum, err_use;
   logic [RunW-1:0] run_clk_q, run_idx, run_inc, idx_next;
   logic acq_next, hold_next, gear1_next, gear2_next;
@@ -148,20 +141,28 @@ module srdc_timing_loop
   logic signed [SumW-1:0] prop_term;
   logic signed [IntegW+1:0] integ_shifted, integ_step;
 
-  logic signed [ErrW:0] term_total;
-  logic [SamplesPerClk-1:0] drop_q;
+  logic signed [ErrW:0] all_total_d, all_total_q, strong_total_d, strong_total_q, term_total;
+  logic drop_weak_q;
 
-  // Both readers' terms are halved together, so the error keeps the scale of one reader
+  // The terms are summed ahead of their register, once with every term and once without the
+  // weak ones, and the gate only picks one of the two sums. That leaves the error clock a
+  // select and the gain shifts, and keeps the run counter out of the sums.
   always_comb begin
-    term_total = '0;
+    all_total_d = '0;
+    strong_total_d = '0;
     for (int j = 0; j < SamplesPerClk; j++) begin
-      if (!drop_q[j]) begin
-        term_total += (ErrW + 1)'(term_q[j]);
-      end
-      term_total += (ErrW + 1)'(term1_q[j]);
+      all_total_d += (ErrW + 1)'(term_d[j]) + (ErrW + 1)'(term1_d[j]);
+      strong_total_d += (weak_d[j] ? '0 : (ErrW + 1)'(term_d[j])) + (ErrW + 1)'(term1_d[j]);
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    all_total_q <= all_total_d;
+    strong_total_q <= strong_total_d;
+  end
+
+  // Both readers' terms are halved together, so the error keeps the scale of one reader
+  assign term_total = drop_weak_q ? strong_total_q : all_total_q;
   assign err_sum = dual_q ? ErrW'(term_total >>> 1) : ErrW'(term_total);
   assign err_use = (live_q && !frozen_q) ? err_sum : '0;
   assign run_idx = first_q ? '0 : run_clk_q;
@@ -212,7 +213,7 @@ module srdc_timing_loop
   // term with a sample below half the slicer level. The preamble is acquired without this
   // gate, because near the wrong phase it would drop the terms that pull the loop in.
   always_ff @(posedge clk_i) begin
-    drop_q <= (conv_i && !acq_next) ? weak_d : '0;
+    drop_weak_q <= conv_i && !acq_next;
   end
 
   assign prop_term = (SumW'(err_use) <<< PropScale) >>> kp_shift_q;
