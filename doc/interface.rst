@@ -143,6 +143,43 @@ four columns ``4j`` to ``4j+3``. A segment is 1,024 columns: segment ``s``
 has the body columns ``1024s`` to ``1024s+1023``, cut at ``length``. Offset
 windows are 256 columns aligned the same way, so four windows make a segment.
 
+Plant
+~~~~~
+
+The testbench (``dv/tb/srdc_tb_pkg.sv``) and the float model
+(``dv/model/srdc_float.py``) drive the block from the same plant, and every
+table, threshold and limit in this specification was designed or measured
+on it. Four tracks (-1 to 2) are written at 14.5 nm bit and track pitch.
+Every island has a 2D Gaussian response of PW50 19.8 nm along the track and
+24.8 nm across it, with its amplitude and both positions fluctuating by 5%
+(of 1, of the bit pitch and of the track pitch, Gaussian). In SRTR mode
+tracks -1 and 1 are staggered by half a bit. In dual-reader and conventional
+mode reader 0 sits at the head offset and reader 1 one track pitch above
+it. In SRTR mode reader 0 sits half a track pitch above the offset.
+
+The readback passes a fifth-order Bessel low-pass with its -3 dB point at
+1.6 GHz before the converter. The AFE has one filter for every mode,
+because it does not retune between back-to-back sectors, so in cycles per
+column the cutoff is 0.8 at 2.0 G columns per second and 1.39 at 1.15 G.
+The filter acts in time on the continuous readback. We tabulate the
+Gaussian pulse through its impulse response on a 0.05 nm grid along the
+track, at the sector's column rate, and drop the filter's delay at DC (a
+fixed 0.24 ns latency), so a pulse stays centred on its island. Table
+entries below ``1e-4`` are cut off. The poles of the filter are ``2 pi
+1.6e9`` times the standard fifth-order Bessel poles normalized to a -3 dB
+point of 1 rad/s: ``-0.95767655 +- 1.47112432j``, ``-1.38087733 +-
+0.71790959j`` and ``-1.50231627``.
+
+Noise is white and Gaussian at the converter input, with standard deviation
+``10^(-SNR/20)`` of the unfiltered peak of one island. The free-running ADC
+takes 2.4 G samples per second per reader, ``(1 + offset)`` times the
+nominal rate, and gives ``round(38 * v)`` clipped to -128 to 127. The gain
+of 38 leaves headroom above the largest clean readback (about 2.9 with the
+filter's overshoot), so clean media at the test SNRs (18 dB and up)
+saturates on fewer than 1 in 10,000 columns. A thermal asperity holds its
+samples at 127 (full scale) and then adds a baseline of 1.5 that decays
+with a time constant of 150 samples.
+
 Descriptors
 -----------
 
@@ -1436,7 +1473,7 @@ Interpolator
 ~~~~~~~~~~~~
 
 Each instant gives one recovered sample per reader from the ingress outputs
-``z`` of that reader, by the cubic (Catmull-Rom) Farrow structure. For
+``z`` of that reader, by a cubic Farrow structure on four samples. For
 reader 0 the instant is ``(n, mu)``. For reader 1 it is moved by ``r1_phase``
 (LSB = 1/256 sample, unsigned):
 
@@ -1451,15 +1488,24 @@ instant ``(m, f)``:
 
 .. code-block:: text
 
-   C1 = c - a
-   C2 = 2a - 5b + 4c - e
-   C3 = -a + 3b - 3c + e
-   s1 = floor(C3 * f / 16)
-   a2 = s1 + 16 * C2
+   C1 = -43a -   8b + 61c - 19e
+   C2 =  66a - 115b + 62c -  5e
+   C3 = -23a +  59b - 60c + 24e
+   s1 = floor(C3 * f / 256)
+   a2 = s1 + C2
    s2 = floor(a2 * f / 256)
-   a1 = s2 + 16 * C1
+   a1 = s2 + C1
    s3 = floor(a1 * f / 256)
-   y  = sat(floor((32 * b + s3 + 16) / 32), 8)
+   y  = sat(floor((64 * b + s3 + 32) / 64), 8)
+
+so that ``y`` is ``b + C1 u + C2 u^2 + C3 u^3`` with ``u = f / 256`` and the
+rows in units of 1/64. The rows are a least-squares fit over the band that
+the AFE filter passes (see "Plant"): noiseless readback of random
+dual-reader media sampled at 1.2 samples per column, at random fractions,
+with ``y = b`` held at ``f = 0``. They are printed by ``python3
+dv/model/interp_study.py --design``. Behind that filter the fit leaves an
+interpolation error power of about 7.9 LSB² at the plant's ADC gain, where
+the Catmull-Rom rows leave 13.2 LSB².
 
 The erasure flag of a recovered sample is the OR of the erasure flags of its
 four input samples ``z[m-1]`` to ``z[m+2]``. We call the reader 0 sample and

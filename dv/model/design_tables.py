@@ -2,6 +2,7 @@
 """Offline MMSE design of the bank tables, written to dv/tests/cases/bank_tables.json."""
 
 import argparse
+import concurrent.futures
 import json
 import pathlib
 import re
@@ -16,8 +17,12 @@ import srdc_float as plant  # noqa: E402
 import srdc_model as model  # noqa: E402
 
 SEED = 20261220
-SNR_DB = 18.0
+SNR_DB = 24.0
 TRAIN_COLUMNS = 40000
+FREQ_OFFSET = 0.0
+SLIP_BLOCK = 1024
+SLIP_RATIO = 3.0
+SYNC_ATTEMPTS = 4
 EDGE = 16
 NUM_BINS = 16
 OFFSET_LOW = -0.2
@@ -41,15 +46,43 @@ def bin_offsets():
 
 
 def training_set(mode, offset_nm, rng):
+    """Lanes of the fixed-point front end on one plant sector, the written
+    levels of the detected tracks, and the columns that may be used."""
+    tracks = 1 if mode == plant.MODE_CONV else 2
+
+    # At 18 dB and a large offset the mark is sometimes missed, and a new sector is drawn
+    for attempt in range(SYNC_ATTEMPTS):
+        afe, data = plant.chain_sector(mode, SNR_DB, TRAIN_COLUMNS, FREQ_OFFSET, rng, offset_nm)
+        fe = model.frontend_sector(afe, plant.testbench_config(mode), mode, TRAIN_COLUMNS)
+        if fe["sync_found"]:
+            break
+        print(f"mode {mode} at {offset_nm:.2f} nm: sync mark missed, new sector", flush=True)
+    else:
+        raise ValueError(f"sync mark missed in every training sector of mode {mode} at {offset_nm} nm")
+    x = np.stack([fe["x0"], fe["x1"]])[:, model.EQ_HIST :].astype(float)
+    levels = np.zeros((2, TRAIN_COLUMNS), dtype=np.int64)
+    levels[:tracks] = 2 * data - 1
+
+    # Columns near an erasure are left out
+    erased = np.convolve(fe["erase"][model.EQ_HIST :], np.ones(2 * EDGE + 1), mode="same") > 0
+    return x, levels, ~erased
+
+
+def centred_training_set(mode, offset_nm, rng):
+    """Lanes of the plant at the column centres, for the column-synchronous
+    comparisons, with the written levels and every column usable."""
     islands = plant.media(TRAIN_COLUMNS, mode, rng)
     x = plant.lanes(islands, mode, offset_nm, SNR_DB, rng)
-    levels = 2 * plant.detected_bits(islands, mode) - 1
-    return x, levels
+    bits = 2 * plant.detected_bits(islands, mode) - 1
+    levels = np.zeros((2, x.shape[1]), dtype=np.int64)
+    levels[: len(bits)] = bits
+    return x, levels, np.ones(x.shape[1], dtype=bool)
 
 
-def regressors(x, levels, track, conv):
+def regressors(x, levels, track, conv, usable):
     """Equalizer inputs r[n] and target inputs a[n] over the training columns."""
     n = np.arange(EDGE, x.shape[1] - EDGE)
+    n = n[usable[n]]
     lanes = [0] if conv else [0, 1]
     r = np.stack([x[lane][n + model.EQ_LEAD - k] for lane in lanes for k in range(model.EQ_TAPS)], axis=1)
     own = levels[track]
@@ -99,16 +132,34 @@ def target_dict(g, p, conv):
     return out
 
 
-def design_float(mode, offset_nm, rng):
-    """Unscaled monic design of one bin, with its training data."""
+def design_float(mode, offset_nm, rng, training=None):
+    """Unscaled monic design of one bin, with its training data.
+
+    Blocks in which the loop has slipped would drag the design, so the pair
+    is fitted once, blocks whose residual is far above the median are left
+    out, and the pair is fitted again.
+    """
     conv = mode == plant.MODE_CONV
-    x, levels = training_set(mode, offset_nm, rng)
-    tracks = []
-    for track in range(1 if conv else 2):
-        r, a, _ = regressors(x, levels, track, conv)
-        g, rr, ra = mmse_pair(r, a)
-        tracks.append({"g": g, "rr": rr, "ra": ra, "r": r, "a": a})
-    return {"x": x, "levels": levels, "tracks": tracks, "conv": conv}
+    x, levels, usable = (training or training_set)(mode, offset_nm, rng)
+    for attempt in range(2):
+        tracks = []
+        for track in range(1 if conv else 2):
+            r, a, n = regressors(x, levels, track, conv, usable)
+            g, rr, ra = mmse_pair(r, a)
+            tracks.append({"g": g, "rr": rr, "ra": ra, "r": r, "a": a, "n": n})
+        if attempt:
+            break
+        residual = np.zeros(x.shape[1])
+        for track in tracks:
+            w = scipy.linalg.solve(track["rr"], track["ra"] @ track["g"], assume_a="pos")
+            residual[track["n"]] += (track["r"] @ w - track["a"] @ track["g"]) ** 2
+        blocks = residual[: len(residual) // SLIP_BLOCK * SLIP_BLOCK].reshape(-1, SLIP_BLOCK).sum(axis=1)
+        bad = blocks > SLIP_RATIO * np.median(blocks)
+        if not bad.any():
+            break
+        print(f"mode {mode} at {offset_nm:.2f} nm: {bad.sum()} of {len(blocks)} blocks left out", flush=True)
+        usable = usable & ~np.repeat(np.append(bad, True), SLIP_BLOCK)[: x.shape[1]]
+    return {"x": x, "levels": levels, "tracks": tracks, "conv": conv, "usable": usable}
 
 
 def bin_scale(design):
@@ -155,7 +206,7 @@ def quantize_bin(design, scale, offset_nm):
     x = design["x"]
     hist = np.zeros((2, model.EQ_HIST))
     lanes = np.concatenate([hist, x], axis=1)
-    columns = np.arange(EDGE, x.shape[1] - EDGE)
+    columns = design["tracks"][0]["n"]
     y = model.equalize(lanes[0], lanes[1], columns, fixed_coef)
     targets = []
     for index, track in enumerate(design["tracks"]):
@@ -182,15 +233,20 @@ def quantize_bin(design, scale, offset_nm):
     }
 
 
-def design_set(mode, rng):
-    designs = [design_float(mode, offset, rng) for offset in bin_offsets()]
+def design_set(mode, rng, training=None):
+    designs = [design_float(mode, offset, rng, training) for offset in bin_offsets()]
     scale = min(bin_scale(design) for design in designs)
     entries = [quantize_bin(design, scale, offset) for design, offset in zip(designs, bin_offsets())]
     return {"scale": round(float(scale), 4), "bins": entries}
 
 
-def design_all(seed=SEED):
-    rng = np.random.default_rng(seed)
+def design_mode(job):
+    name, seed, centred = job
+    rng = np.random.default_rng([seed, list(GEOMETRIES).index(name), int(centred)])
+    return design_set(GEOMETRIES[name], rng, centred_training_set if centred else None)
+
+
+def design_all(seed=SEED, jobs=2):
     out = {
         "generated": "Generated by dv/model/design_tables.py, do not edit by hand",
         "seed": seed,
@@ -203,11 +259,16 @@ def design_all(seed=SEED):
             "pw50_across_nm": plant.PW50_ACROSS,
             "fluctuation": plant.FLUCTUATION,
             "adc_gain": plant.ADC_GAIN,
+            "aaf_order": plant.AAF_ORDER,
+            "aaf_cutoff_ghz": plant.AAF_CUTOFF_GHZ,
+            "freq_offset": FREQ_OFFSET,
         },
         "sets": {},
     }
-    for name, mode in GEOMETRIES.items():
-        out["sets"][name] = design_set(mode, rng)
+    with concurrent.futures.ProcessPoolExecutor(max_workers=jobs) as pool:
+        sets = list(pool.map(design_mode, [(name, seed, centred) for centred in (False, True) for name in GEOMETRIES]))
+    out["sets"] = dict(zip(GEOMETRIES, sets[: len(GEOMETRIES)]))
+    out["centred_sets"] = dict(zip(GEOMETRIES, sets[len(GEOMETRIES) :]))
     return out
 
 
@@ -225,8 +286,9 @@ def main(argv=None):
     parser = argparse.ArgumentParser(description="design the bank tables")
     parser.add_argument("--out", default=str(default_path()))
     parser.add_argument("--seed", type=int, default=SEED)
+    parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args(argv)
-    tables = design_all(args.seed)
+    tables = design_all(args.seed, args.jobs)
     text = json.dumps(tables, indent=1)
 
     # One line per list of numbers keeps the file short and readable in diffs

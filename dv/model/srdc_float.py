@@ -1,6 +1,7 @@
 """Floating-point plant, front end, equalizer and detector of Suevite-RDC."""
 
 import argparse
+import concurrent.futures
 import pathlib
 import sys
 
@@ -19,8 +20,23 @@ FWHM = 2.3548
 SIGMA_X = PW50_ALONG / FWHM
 SIGMA_Y = PW50_ACROSS / FWHM
 FLUCTUATION = 0.05
-ADC_GAIN = 48
+ADC_GAIN = 38
+ADC_RANGE = (-128, 127)
 PULSE_REACH = 3
+
+# Anti-aliasing filter ahead of the ADC: Bessel low-pass in time, one
+# setting for every mode. The filtered pulse is tabulated along the track on a
+# grid of PULSE_STEP nm, and the filter's delay at DC is left out.
+AAF_ORDER = 5
+AAF_CUTOFF_GHZ = 1.6
+# Bessel poles with the -3 dB point at 1 rad/s
+BESSEL_POLES = {
+    4: (-0.99520876 + 1.25710574j, -0.99520876 - 1.25710574j, -1.37006783 + 0.41024972j, -1.37006783 - 0.41024972j),
+    5: (-0.95767655 + 1.47112432j, -0.95767655 - 1.47112432j, -1.38087733 + 0.71790959j, -1.38087733 - 0.71790959j,
+        -1.50231627),
+}
+PULSE_STEP = 0.05
+PULSE_FLOOR = 1e-4
 
 MODE_CONV = 0
 MODE_SRTR = 1
@@ -41,6 +57,62 @@ def track_set(mode):
     if mode == MODE_CONV:
         return -1, 3
     return -1, 4
+
+
+def aaf_poles():
+    """Poles of the filter in rad/ns."""
+    return 2 * np.pi * AAF_CUTOFF_GHZ * np.array(BESSEL_POLES[AAF_ORDER])
+
+
+def aaf_response(rate, step=PULSE_STEP):
+    """Impulse response of the filter in nm of track at rate G columns/s,
+    sampled every step nm and scaled so that its sum is one at DC, and its
+    delay at DC in nm."""
+    speed = BIT_PITCH * rate
+    poles = aaf_poles()
+    residues = np.array([1 / np.prod(np.delete(p - poles, k)) for k, p in enumerate(poles)])
+    slowest = -poles.real.max()
+    length = int(np.log(1 / PULSE_FLOOR) / slowest * speed / step) + 1
+    t = (np.arange(length) + 0.5) * step / speed
+    h = np.real(np.exp(np.outer(t, poles)) @ residues)
+    return h / h.sum(), float(np.sum(-1 / poles).real) * speed
+
+
+_PULSES = {}
+
+
+def filtered_pulse(rate):
+    """Along-track pulse behind the filter as (first position nm, table).
+    Entry i is the response at first + i * PULSE_STEP nm from the island."""
+    if rate not in _PULSES:
+        h, delay = aaf_response(rate)
+        half = int(np.ceil(5 * SIGMA_X / PULSE_STEP))
+        x = np.arange(-half, half + 1) * PULSE_STEP
+        table = np.convolve(np.exp(-(x**2) / (2 * SIGMA_X**2)), h)
+        first = x[0] - np.round(delay / PULSE_STEP) * PULSE_STEP
+        keep = np.nonzero(np.abs(table) > PULSE_FLOOR)[0]
+        table = table[keep[0] : keep[-1] + 1]
+        first += keep[0] * PULSE_STEP
+        _PULSES[rate] = (first, table)
+    return _PULSES[rate]
+
+
+def along_track(dist, rate):
+    """Filtered pulse at distances dist nm, by linear interpolation of the table."""
+    first, table = filtered_pulse(rate)
+    position = (dist - first) / PULSE_STEP
+    index = np.floor(position).astype(np.int64)
+    frac = position - index
+    inside = (index >= 0) & (index < len(table) - 1)
+    index = np.clip(index, 0, len(table) - 2)
+    return np.where(inside, table[index] * (1 - frac) + table[index + 1] * frac, 0.0)
+
+
+def pulse_lags(rate):
+    """Column lags from the island that the filtered pulse reaches, as a range."""
+    first, table = filtered_pulse(rate)
+    last = first + (len(table) - 1) * PULSE_STEP
+    return range(int(np.floor(first / BIT_PITCH)) - 1, int(np.ceil(last / BIT_PITCH)) + 2)
 
 
 def media(columns, mode, rng, data=None):
@@ -64,25 +136,9 @@ def media(columns, mode, rng, data=None):
 
 
 def readback(islands, mode, reader_y, phase):
-    """Noise-free reader output at x = i * Tx + phase for every column i."""
-    bits = islands["bits"]
-    count, columns = bits.shape
-    level = (2 * bits - 1) * islands["amp"]
-    out = np.zeros(columns)
-    index = np.arange(columns)
-    for row in range(count):
-        track = islands["first"] + row
-        stagger = BIT_PITCH / 2 if mode == MODE_SRTR and track % 2 else 0.0
-        across = np.exp(-((reader_y - track * TRACK_PITCH - islands["dy"][row]) ** 2) / (2 * SIGMA_Y**2))
-        weight = level[row] * across
-        for lag in range(-PULSE_REACH, PULSE_REACH + 1):
-            source = index - lag
-            valid = (source >= 0) & (source < columns)
-            src = np.clip(source, 0, columns - 1)
-            dist = phase - (-lag * BIT_PITCH + stagger + islands["dx"][row][src])
-            along = np.exp(-(dist**2) / (2 * SIGMA_X**2))
-            out += np.where(valid, weight[src] * along, 0.0)
-    return out
+    """Noise-free filtered reader output at x = i * Tx + phase for every column i."""
+    columns = islands["bits"].shape[1]
+    return readback_at(islands, mode, reader_y, np.arange(columns) * BIT_PITCH + phase)
 
 
 def lanes(islands, mode, offset_nm, snr_db, rng, quantize=True):
@@ -106,7 +162,7 @@ def lanes(islands, mode, offset_nm, snr_db, rng, quantize=True):
     if mode == MODE_CONV:
         out[1] = 0
     if quantize:
-        out = np.clip(np.round(out * ADC_GAIN), -128, 127)
+        out = np.clip(np.round(out * ADC_GAIN), *ADC_RANGE)
     else:
         out = out * ADC_GAIN
     return out
@@ -119,25 +175,25 @@ def detected_bits(islands, mode):
 
 
 def readback_at(islands, mode, reader_y, positions):
-    """Noise-free reader output at arbitrary along-track positions (nm)."""
+    """Noise-free filtered reader output at arbitrary along-track positions (nm)."""
     bits = islands["bits"]
     count, columns = bits.shape
     level = (2 * bits - 1) * islands["amp"]
+    rate = column_rate(mode)
     positions = np.asarray(positions, dtype=float)
-    nearest = np.round(positions / BIT_PITCH).astype(np.int64)
+    nearest = np.floor(positions / BIT_PITCH).astype(np.int64)
     out = np.zeros(len(positions))
     for row in range(count):
         track = islands["first"] + row
         stagger = BIT_PITCH / 2 if mode == MODE_SRTR and track % 2 else 0.0
         across = np.exp(-((reader_y - track * TRACK_PITCH - islands["dy"][row]) ** 2) / (2 * SIGMA_Y**2))
         weight = level[row] * across
-        for lag in range(-PULSE_REACH - 1, PULSE_REACH + 1):
-            source = nearest + lag
+        for lag in pulse_lags(rate):
+            source = nearest - lag
             valid = (source >= 0) & (source < columns)
             src = np.clip(source, 0, columns - 1)
             dist = positions - (src * BIT_PITCH + stagger + islands["dx"][row][src])
-            along = np.exp(-(dist**2) / (2 * SIGMA_X**2))
-            out += np.where(valid, weight[src] * along, 0.0)
+            out += np.where(valid, weight[src] * along_track(dist, rate), 0.0)
     return out
 
 
@@ -188,7 +244,7 @@ def afe_sector(islands, mode, adc_per_column, freq_offset, offset_nm, snr_db, rn
     for reader, y in enumerate(heads):
         signal = readback_at(islands, mode, y, positions) if y is not None else np.zeros(count)
         out[reader] = signal + sigma * rng.standard_normal(count)
-    adc = np.clip(np.round(out * ADC_GAIN), -128, 127).astype(np.int64)
+    adc = np.clip(np.round(out * ADC_GAIN), *ADC_RANGE).astype(np.int64)
     return adc.reshape(2, -1, 4)
 
 
@@ -441,15 +497,14 @@ def float_ingress(afe, cfg, mode):
 
 
 def cubic(z, flag, m, f):
-    """Catmull-Rom sample at integer m plus fraction f (0 <= f < 1)."""
+    """Cubic Farrow sample at integer m plus fraction f (0 <= f < 1), with
+    the rows of the fixed-point interpolator and no rounding."""
     size = len(z)
     taps = [m - 1, m, m + 1, m + 2]
-    a, b, c, e = (float(z[i]) if 0 <= i < size else 0.0 for i in taps)
+    values = np.array([float(z[i]) if 0 <= i < size else 0.0 for i in taps])
     erased = any(bool(flag[i]) for i in taps if 0 <= i < size)
-    c1 = c - a
-    c2 = 2 * a - 5 * b + 4 * c - e
-    c3 = -a + 3 * b - 3 * c + e
-    return b + f * (c1 + f * (c2 + f * c3)) / 2, erased
+    c1, c2, c3 = np.asarray(model.FARROW_ROWS, dtype=float) @ values / 64
+    return values[1] + f * (c1 + f * (c2 + f * c3)), erased
 
 
 def float_frontend(afe, cfg, mode, length, fixed=()):
@@ -592,10 +647,11 @@ def float_frontend(afe, cfg, mode, length, fixed=()):
 
 def ber_point(mode, snr_db, columns, seed, tables, bank):
     """Bit error rates of the bit-exact and floating-point detectors on the
-    same plant samples, one sector of the given length."""
+    same plant samples, one sector of the given length, with the tables
+    designed on centred samples."""
     rng = np.random.default_rng(seed)
     name = {MODE_CONV: "conv", MODE_SRTR: "srtr", MODE_DUAL: "dual"}[mode]
-    bins = tables["sets"][name]["bins"]
+    bins = tables["centred_sets"][name]["bins"]
     sync = SYNC_PATTERN
     tracks = 1 if mode == MODE_CONV else 2
     data = rng.integers(0, 2, (tracks, columns + 8))
@@ -615,6 +671,7 @@ def ber_point(mode, snr_db, columns, seed, tables, bank):
 # Whole chain from ADC samples
 
 CHAIN_STAGES = FE_STAGES + ("detector",)
+CHAIN_SNR = [24, 28, 32, 36, 40]
 ADC_RATE = 2.4
 PREAMBLE_LEN = 256
 START_LAG = 82
@@ -634,13 +691,13 @@ def testbench_config(mode):
     centre = int((PREAMBLE_LEN + 15) * samples_per_column - START_LAG)
     start = max(64, centre - WINDOW_EARLY)
     cfg = dict(model.FE_RESET, **model.DET_RESET)
-    cfg.update(gain_shift=0, acq_len=ACQ_LEN, preamble_len=PREAMBLE_LEN)
+    cfg.update(bl_shift=0, gain_shift=0, acq_len=ACQ_LEN, preamble_len=PREAMBLE_LEN)
     cfg.update(nco_step=int(samples_per_column / spc * model.PHASE_ONE + 0.5))
     cfg.update(sync_win_start=start, sync_win_len=centre + WINDOW_LATE - start)
     return cfg
 
 
-def chain_sector(mode, snr_db, columns, freq_offset, rng):
+def chain_sector(mode, snr_db, columns, freq_offset, rng, offset_nm=0.0):
     """ADC samples of one sector on the testbench plant, starting START_LAG
     samples into the preamble, with the written data of the detected tracks."""
     tracks = 1 if mode == MODE_CONV else 2
@@ -648,7 +705,7 @@ def chain_sector(mode, snr_db, columns, freq_offset, rng):
     islands = testbench_media(data, PREAMBLE_LEN, SYNC_PATTERN, 400, rng)
     samples_per_column = ADC_RATE / column_rate(mode)
     start = START_LAG * BIT_PITCH / (samples_per_column * (1 + freq_offset))
-    afe = afe_sector(islands, mode, samples_per_column, freq_offset, 0.0, snr_db, rng, start_nm=start)
+    afe = afe_sector(islands, mode, samples_per_column, freq_offset, offset_nm, snr_db, rng, start_nm=start)
     return afe, data
 
 
@@ -682,8 +739,9 @@ def chain_errors(afe, data, mode, bins, bank, fixed):
 
 def interpolation_floor(tables, bank, columns=8192, seed=11):
     """Dual-reader bit errors without noise: the readback taken exactly at
-    the column centres, and cubic interpolation of a 1.2 samples per column
-    grid at the same points, both through the float equalizer and detector."""
+    the column centres, and the Farrow interpolator on a 1.2 samples per
+    column grid at the same points, both through the float equalizer and
+    detector."""
     rng = np.random.default_rng(seed)
     data = rng.integers(0, 2, (2, columns))
     islands = testbench_media(data, PREAMBLE_LEN, SYNC_PATTERN, 400, rng)
@@ -692,6 +750,7 @@ def interpolation_floor(tables, bank, columns=8192, seed=11):
     pitch = BIT_PITCH / 1.2
     grid = np.arange(int(islands["bits"].shape[1] * 1.2)) * pitch
     heads = (0.0, TRACK_PITCH)
+    rows = np.vstack([[0, 64, 0, 0], model.FARROW_ROWS]) / 64
     exact = [readback_at(islands, MODE_DUAL, y, centres) * ADC_GAIN for y in heads]
     interpolated = []
     for y in heads:
@@ -699,8 +758,8 @@ def interpolation_floor(tables, bank, columns=8192, seed=11):
         position = centres / pitch
         base = np.floor(position).astype(np.int64)
         frac = position - base
-        a, b, c, e = (samples[base + i] for i in (-1, 0, 1, 2))
-        interpolated.append(b + frac * ((c - a) + frac * ((2 * a - 5 * b + 4 * c - e) + frac * (-a + 3 * b - 3 * c + e))) / 2)
+        c = rows @ np.stack([samples[base + i] for i in (-1, 0, 1, 2)])
+        interpolated.append(c[0] + frac * (c[1] + frac * (c[2] + frac * c[3])))
     start = model.init_state(SYNC_PATTERN, False)
     banks = [bank] * ((columns + SEG_BODY - 1) // SEG_BODY)
     errors = []
@@ -746,23 +805,32 @@ def loss_curve(name, snrs, point, targets):
     return losses
 
 
-def chain_point(mode, snr, columns, sectors, tables, bank, freq_offset, fixed_side, float_side):
-    """Errors of two stage mixes on the same ADC samples, summed over sectors."""
+def chain_sector_errors(job):
+    """Errors of the two sides and the bits counted in one whole-chain sector."""
+    mode, snr, columns, sector, tables, bank, freq_offset, fixed_side, float_side = job
     name = {MODE_CONV: "conv", MODE_SRTR: "srtr", MODE_DUAL: "dual"}[mode]
     bins = tables["sets"][name]["bins"]
-    counts = np.zeros(3, dtype=np.int64)
-    for sector in range(sectors):
-        rng = np.random.default_rng(2000 + 1000 * sector + int(10 * snr))
-        afe, data = chain_sector(mode, snr, columns, freq_offset, rng)
-        results = [chain_errors(afe, data, mode, bins, bank, stages) for stages in (fixed_side, float_side)]
-        if any(result is None for result in results):
-            raise ValueError(f"sync mark missed at {snr} dB in sector {sector}")
+    rng = np.random.default_rng(2000 + 1000 * sector + int(10 * snr))
+    afe, data = chain_sector(mode, snr, columns, freq_offset, rng)
+    results = [chain_errors(afe, data, mode, bins, bank, stages) for stages in (fixed_side, float_side)]
+    if any(result is None for result in results):
+        raise ValueError(f"sync mark missed at {snr} dB in sector {sector}")
 
-        # Both sides see the same erasure flags, so both count the bits of the same columns
-        for side, (errors, _) in enumerate(results):
-            counts[side] += int(errors.sum())
-        counts[2] += int(np.sum(~results[0][1])) * len(data)
-    return tuple(counts)
+    # Both sides see the same erasure flags, so both count the bits of the same columns
+    counts = [int(errors.sum()) for errors, _ in results]
+    return counts[0], counts[1], int(np.sum(~results[0][1])) * len(data)
+
+
+def chain_point(mode, snr, columns, sectors, tables, bank, freq_offset, fixed_side, float_side, jobs=1):
+    """Errors of two stage mixes on the same ADC samples, summed over sectors."""
+    work = [(mode, snr, columns, sector, tables, bank, freq_offset, tuple(fixed_side), tuple(float_side))
+            for sector in range(sectors)]
+    if jobs > 1:
+        with concurrent.futures.ProcessPoolExecutor(max_workers=jobs) as pool:
+            results = list(pool.map(chain_sector_errors, work))
+    else:
+        results = [chain_sector_errors(job) for job in work]
+    return tuple(int(v) for v in np.sum(results, axis=0))
 
 
 # A 1024-column block with this share of its bits in error has lost lock
@@ -825,7 +893,24 @@ def clean_rates(args, tables):
         print(f"{name}: per 1024-column block mean {long_blocks.mean():.1f} variance {long_blocks.var():.1f}, "
               f"bound {block_limit:.0f} (float worst {long_blocks.max()}); per {args.columns}-column sector "
               f"bound {sector_limit:.0f} (float worst {worst_sector})", flush=True)
+
+        # The testbench's per-sector limit: a 1024-column stretch at five standard deviations
+        limit = (long_blocks.mean() + BLOCK_QUANTILE * long_blocks.std()) / (1024 * tracks)
+        print(f"{name}: bit-error limit {int(np.ceil(limit * 1e6))} ppm "
+              f"(float rate {long_blocks.mean() / (1024 * tracks) * 1e6:.0f} ppm)", flush=True)
     return 0
+
+
+def synchronous_sector(job):
+    mode, snr, columns, sector, tables, bank = job
+    return ber_point(mode, snr, columns, 1000 * sector + int(10 * snr), tables, bank)
+
+
+def pooled(function, work, jobs):
+    if jobs > 1:
+        with concurrent.futures.ProcessPoolExecutor(max_workers=jobs) as pool:
+            return list(pool.map(function, work))
+    return [function(job) for job in work]
 
 
 def main(argv=None):
@@ -835,14 +920,17 @@ def main(argv=None):
     parser = argparse.ArgumentParser(description="fixed-point loss and float error rates")
     parser.add_argument("--mode", type=int, default=MODE_DUAL)
     parser.add_argument("--snr", type=float, nargs="+", default=[20, 21, 22, 23, 24, 25])
-    parser.add_argument("--chain-snr", type=float, nargs="+", default=[13, 15, 17, 19, 21])
+    parser.add_argument("--chain-snr", type=float, nargs="+", default=CHAIN_SNR)
     parser.add_argument("--columns", type=int, default=16384)
     parser.add_argument("--sectors", type=int, default=8)
     parser.add_argument("--chain-sectors", type=int, default=4)
+    parser.add_argument("--curve-modes", type=int, nargs="*", default=[MODE_CONV, MODE_SRTR],
+                        help="further modes whose whole-chain curves are printed but not judged")
+    parser.add_argument("--curve-sectors", type=int, default=2)
     parser.add_argument("--bank", type=int, default=1)
     parser.add_argument("--target", type=float, default=1e-3)
-    parser.add_argument("--chain-target", type=float, default=2e-2)
     parser.add_argument("--freq", type=float, nargs="+", default=[0.001])
+    parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--float-stages", default="",
                         help="comma-separated stages (ingress, interp, loop, detector) run in float on the fixed side")
     parser.add_argument("--clean", action="store_true", help="float error statistics per mode instead of the loss")
@@ -854,10 +942,8 @@ def main(argv=None):
 
     # Column-synchronous samples into the equalizer and detector
     def synchronous(snr):
-        counts = np.zeros(3, dtype=np.int64)
-        for sector in range(args.sectors):
-            counts += ber_point(args.mode, snr, args.columns, 1000 * sector + int(10 * snr), tables, args.bank)
-        return tuple(counts)
+        work = [(args.mode, snr, args.columns, sector, tables, args.bank) for sector in range(args.sectors)]
+        return tuple(int(v) for v in np.sum(pooled(synchronous_sector, work, args.jobs), axis=0))
 
     # ADC samples through the whole chain
     swapped = [s for s in args.float_stages.split(",") if s]
@@ -865,26 +951,33 @@ def main(argv=None):
         parser.error(f"stages are {', '.join(CHAIN_STAGES)}")
     fixed_side = [s for s in CHAIN_STAGES if s not in swapped]
 
-    def chain(snr):
-        return chain_point(args.mode, snr, args.columns, args.chain_sectors, tables, args.bank,
-                           args.freq[0], fixed_side, ())
+    def chain(mode, sectors):
+        def point(snr):
+            return chain_point(mode, snr, args.columns, sectors, tables, args.bank, args.freq[0], fixed_side, (), args.jobs)
+        return point
 
     if not swapped:
         exact, interpolated, bits = interpolation_floor(tables, args.bank)
         print(f"dual-reader without noise: {exact} errors in {bits} bits at the column centres, "
-              f"{interpolated} after cubic interpolation from 1.2 samples per column")
+              f"{interpolated} after the Farrow interpolator from 1.2 samples per column")
 
-    # The whole chain gets a second, higher BER where its error floor keeps it above the target
     losses = []
     if not swapped:
         losses += loss_curve("column-synchronous samples, equalizer and detector", args.snr, synchronous, [args.target])
     label = "whole chain from ADC samples" + (f", float {', '.join(swapped)} on the fixed side" if swapped else "")
-    chain_losses = loss_curve(f"{label}, {args.freq[0]:+.1%} frequency offset", args.chain_snr, chain,
-                              [args.target, args.chain_target])
-    losses.append(chain_losses[0])
+    names = {MODE_CONV: "conventional", MODE_SRTR: "SRTR", MODE_DUAL: "dual-reader"}
+    losses += loss_curve(f"{names[args.mode]} {label}, {args.freq[0]:+.1%} frequency offset", args.chain_snr,
+                         chain(args.mode, args.chain_sectors), [args.target])
+
+    # The other modes' curves are for the design notes and do not decide the exit code
+    for mode in args.curve_modes if not swapped else []:
+        if mode != args.mode:
+            loss_curve(f"{names[mode]} {label}, {args.freq[0]:+.1%} frequency offset, not judged",
+                       args.chain_snr, chain(mode, args.curve_sectors), [args.target])
     if any(loss is None for loss in losses):
         return 1
     return 0 if max(losses) <= 0.3 else 1
+
 
 if __name__ == "__main__":
     raise SystemExit(main())

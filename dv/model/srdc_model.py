@@ -486,6 +486,10 @@ SLICE_LEVEL = 48
 STRONG_LEVEL = 24
 INGRESS_DELAY = 7
 LOOP_DELAY = 12
+# Farrow rows of mu, mu^2 and mu^3 over z[m-1] .. z[m+2], in 1/64 of a
+# sample, fitted by least squares to the band behind the AFE filter
+# (interp_study.py --design)
+FARROW_ROWS = ((-43, -8, 61, -19), (66, -115, 62, -5), (-23, 59, -60, 24))
 END_LATENCY = 20
 RUN_TAIL = 20
 CARRY_LAG = 19
@@ -709,7 +713,7 @@ def ingress(afe, cfg, mode, qv):
 
 
 def interpolate(z, flag, m, f):
-    """Catmull-Rom Farrow sample at (m, f) and its erasure flag."""
+    """Cubic Farrow sample at (m, f) and its erasure flag."""
     size = len(z)
 
     def tap(index):
@@ -717,17 +721,16 @@ def interpolate(z, flag, m, f):
             return int(z[index]), bool(flag[index])
         return 0, False
 
-    (a, fa), (b, fb), (c, fc), (e, fe) = tap(m - 1), tap(m), tap(m + 1), tap(m + 2)
-    c1 = c - a
-    c2 = 2 * a - 5 * b + 4 * c - e
-    c3 = -a + 3 * b - 3 * c + e
-    s1 = (c3 * f) >> 4
-    a2 = s1 + 16 * c2
+    taps = [tap(m - 1), tap(m), tap(m + 1), tap(m + 2)]
+    values = [value for value, _ in taps]
+    c1, c2, c3 = (sum(w * v for w, v in zip(row, values)) for row in FARROW_ROWS)
+    s1 = (c3 * f) >> 8
+    a2 = s1 + c2
     s2 = (a2 * f) >> 8
-    a1 = s2 + 16 * c1
+    a1 = s2 + c1
     s3 = (a1 * f) >> 8
-    y = min(127, max(-128, (32 * b + s3 + 16) >> 5))
-    return y, fa or fb or fc or fe
+    y = min(127, max(-128, (64 * values[1] + s3 + 32) >> 6))
+    return y, any(erased for _, erased in taps)
 
 
 def mm_error(y, k, dual, strong_only=False):

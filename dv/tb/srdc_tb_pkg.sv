@@ -7,10 +7,25 @@ package srdc_tb_pkg;
   localparam real Pw50Along = 19.8;
   localparam real Pw50Cross = 24.8;
   localparam real Fluctuation = 0.05;
-  localparam real AdcGain = 48.0;
+  localparam real AdcGain = 38.0;
   localparam real AdcRate = 2.4;  // G samples/s per reader
   localparam int NumMediaTracks = 4;  // tracks -1, 0, 1, 2
   localparam int PulseReach = 3;  // columns either side worth summing
+
+  // Anti-aliasing filter ahead of the ADC: fifth-order Bessel, poles for a -3 dB point of 1 rad/s
+  localparam int AafOrder = 5;
+  localparam real AafCutoff = 1.6;  // GHz
+  localparam real AafPoleRe[AafOrder] = '{
+      -0.95767655,
+      -0.95767655,
+      -1.38087733,
+      -1.38087733,
+      -1.50231627
+  };
+  localparam real AafPoleIm[AafOrder] = '{1.47112432, -1.47112432, 0.71790959, -0.71790959, 0.0};
+  localparam real PulseStep = 0.05;  // nm
+  localparam real PulseFloor = 1.0e-4;
+  localparam real Pi = 3.141592653589793;
 
   localparam int ModeConv = 0;
   localparam int ModeSrtr = 1;
@@ -113,6 +128,100 @@ package srdc_tb_pkg;
     int fall_clock = -1;
   endclass
 
+  // Along-track pulse behind the filter at one column rate. The filter's delay at DC is left out,
+  // so the pulse stays centred on its island.
+  class pulse_shape;
+    real first;  // nm from the island to table entry 0
+    real values[$];
+    int lag_low;
+    int lag_high;
+
+    function new(real rate);
+      real omega = 2.0 * Pi * AafCutoff;
+      real speed = BitPitch * rate;  // nm/ns
+      real sx = Pw50Along / 2.3548;
+      real pole_re[AafOrder];
+      real pole_im[AafOrder];
+      real res_re[AafOrder];
+      real res_im[AafOrder];
+      real slowest = 0.0;
+      real delay = 0.0;
+      int length;
+      int half = int'($ceil(5.0 * sx / PulseStep));
+      real response[$];
+      real gauss[$];
+      real sum = 0.0;
+      int keep_first = -1;
+      int keep_last = -1;
+      real full[$];
+
+      // Poles, residues and delay at DC of the all-pole low-pass
+      for (int k = 0; k < AafOrder; k++) begin
+        pole_re[k] = omega * AafPoleRe[k];
+        pole_im[k] = omega * AafPoleIm[k];
+        if (k == 0 || -pole_re[k] < slowest) slowest = -pole_re[k];
+        delay -= speed * pole_re[k] / (pole_re[k] * pole_re[k] + pole_im[k] * pole_im[k]);
+      end
+      for (int k = 0; k < AafOrder; k++) begin
+        real den_re = 1.0;
+        real den_im = 0.0;
+        for (int j = 0; j < AafOrder; j++) begin
+          if (j != k) begin
+            real d_re = pole_re[k] - pole_re[j];
+            real d_im = pole_im[k] - pole_im[j];
+            real next_re = den_re * d_re - den_im * d_im;
+            den_im = den_re * d_im + den_im * d_re;
+            den_re = next_re;
+          end
+        end
+        res_re[k] = den_re / (den_re * den_re + den_im * den_im);
+        res_im[k] = -den_im / (den_re * den_re + den_im * den_im);
+      end
+      length = int'($floor($ln(1.0 / PulseFloor) / slowest * speed / PulseStep)) + 1;
+
+      // Impulse response on the track, midpoint sampled and scaled to a sum of one
+      for (int i = 0; i < length; i++) begin
+        real t = (real'(i) + 0.5) * PulseStep / speed;
+        real value = 0.0;
+        for (int k = 0; k < AafOrder; k++) begin
+          real decay = $exp(pole_re[k] * t);
+          value += decay * (res_re[k] * $cos(pole_im[k] * t) - res_im[k] * $sin(pole_im[k] * t));
+        end
+        response.push_back(value);
+        sum += value;
+      end
+      foreach (response[i]) response[i] /= sum;
+
+      // Gaussian pulse through it
+      for (int g = 0; g <= 2 * half; g++) begin
+        real x = real'(g - half) * PulseStep;
+        gauss.push_back($exp(-x * x / (2.0 * sx * sx)));
+      end
+      for (int i = 0; i < 2 * half + length; i++) begin
+        real acc = 0.0;
+        for (int g = (i < length) ? 0 : i - length + 1; g <= 2 * half && g <= i; g++)
+        acc += gauss[g] * response[i-g];
+        full.push_back(acc);
+        if (acc > PulseFloor || acc < -PulseFloor) begin
+          if (keep_first < 0) keep_first = i;
+          keep_last = i;
+        end
+      end
+      for (int i = keep_first; i <= keep_last; i++) values.push_back(full[i]);
+      first = (real'(keep_first - half) - real'(int'(delay / PulseStep))) * PulseStep;
+      lag_low = int'($floor(first / BitPitch)) - 1;
+      lag_high = int'($ceil((first + real'(values.size() - 1) * PulseStep) / BitPitch)) + 1;
+    endfunction
+
+    function real at(real distance);
+      real position = (distance - first) / PulseStep;
+      int  index = int'($floor(position));
+      real frac = position - real'(index);
+      if (index < 0 || index >= values.size() - 1) return 0.0;
+      return values[index] * (1.0 - frac) + values[index+1] * frac;
+    endfunction
+  endclass
+
   typedef struct {
     int start_sample;
     int length;
@@ -206,20 +315,28 @@ package srdc_tb_pkg;
       for (int c = 0; c < 600; c++) add_column(random_column(), ModeDual, 2.0, 0.0);
     endfunction
 
-    // Reader response at along-track position pos (columns) and cross-track position y_nm
+    // Filtered reader response at along-track position pos (columns) and cross-track position y_nm
+    pulse_shape shapes[int];
+
+    function pulse_shape shape_at(real rate);
+      int key = int'(rate * 1.0e6);
+      if (!shapes.exists(key)) shapes[key] = new(rate);
+      return shapes[key];
+    endfunction
+
     function real readback(real pos, real y_nm);
-      real sx = Pw50Along / 2.3548;
       real sy = Pw50Cross / 2.3548;
       real sum = 0.0;
-      int  centre = int'($floor(pos));
-      for (int c = centre - PulseReach; c <= centre + PulseReach + 1; c++) begin
+      int centre = int'($floor(pos));
+      pulse_shape shape = shape_at(col_rate[centre]);
+      for (int c = centre - shape.lag_high; c <= centre - shape.lag_low; c++) begin
         if (c < 0 || c >= col_bits.size()) continue;
         for (int t = 0; t < NumMediaTracks; t++) begin
           real level = col_bits[c][t] ? 1.0 : -1.0;
           real stagger = (col_mode[c] == ModeSrtr && (t % 2) == 0) ? 0.5 * BitPitch : 0.0;
           real x = (pos - real'(c)) * BitPitch - stagger - col_dx[c][t];
           real y = y_nm - real'(t - 1) * TrackPitch - col_dy[c][t];
-          sum += level * col_amp[c][t] * $exp(-x * x / (2.0 * sx * sx) - y * y / (2.0 * sy * sy));
+          sum += level * col_amp[c][t] * shape.at(x) * $exp(-y * y / (2.0 * sy * sy));
         end
       end
       return sum;

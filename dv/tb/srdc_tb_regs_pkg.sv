@@ -26,8 +26,10 @@ package srdc_tb_regs_pkg;
   localparam int BankEntryStride = 'h80;
   localparam logic [15:0] ThrBase = 16'h3000;
 
-  // Gain loop held at exactly 1, because the bank tables are designed at the raw ADC scale
-  localparam logic [31:0] FeLoopValue = 32'h0000_4006;
+  // Gain loop held at exactly 1, because the bank tables are designed at the raw ADC scale. The
+  // baseline loop is off too: the plant has no offset outside asperities, and the loop's fixed
+  // slicer level turns the spread of data levels into about 7 LSB rms of baseline wander.
+  localparam logic [31:0] FeLoopValue = 32'h0000_4000;
   localparam logic [15:0] SyncPattern = 16'ha3c5;
   localparam int AcqLen = 96;
   localparam int LlrShift = 4;
