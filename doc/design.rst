@@ -36,91 +36,138 @@ Farrow filter. It finds the sync mark, then assembles columns into beats of
 four columns numbered from the sector's first data column. The exact
 arithmetic is in the interface specification.
 
-Interpolation error floor
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Whole-chain error floor
+~~~~~~~~~~~~~~~~~~~~~~~
 
-In dual-reader mode the whole chain levels off near 1% bit errors
-(``make fxloss``), and we looked for the cause in the float model with
-``python3 dv/model/interp_study.py``. At 2.0 G columns per second the ADC
-takes 1.2 samples per column, and the plant has no low-pass filter ahead of
-the converter. The readback still carries energy above the converter's
-Nyquist frequency of 0.6 cycles per column, and that energy folds into the
-band. No interpolator on these samples can remove it. The best fixed 12-tap
-filter at a fraction of one half still leaves an error power of 19.1 LSB²,
-while the ADC noise power at 23 dB is 11.5 LSB². The Catmull-Rom
-interpolator (40.5 LSB²) and bank tables designed on centred samples add
-to this.
-
-The study compares the following cases on the same plant. The noiseless
-runs use 16,384 columns of two tracks. The whole-chain runs use two sectors
-of 16,384 columns at +0.1% frequency offset with the float front end,
-equalizer and detector. "ls6" is a cubic Farrow interpolator on
-``z[m-2]`` to ``z[m+3]`` with coefficients fitted by least squares to the
-noiseless plant, and "retrained" means dual-reader tables designed by
-``design_tables.py`` on noisy ADC samples interpolated to the column centres.
+The dual-reader chain used to level off near 1% bit errors from ADC samples.
+We split that floor into its sources with the float model, removing one
+source after another on the same plant, and kept each step that helped.
+The runs use two sectors of 16,384 columns at +0.1% frequency offset, and
+the BER counts columns that are not erased (``python3
+dv/model/interp_study.py``, about 40 minutes on a loaded machine).
 
 .. list-table::
    :header-rows: 1
 
-   * - Samples into the equalizer
-     - Noiseless errors in 32,768 bits
-     - Interpolation error power
-     - BER at 21 dB
-     - BER at 23 dB
+   * - Float chain, each row on top of the one above
+     - BER at 22 dB
      - BER at 30 dB
-   * - Catmull-Rom, shipped tables
-     - 188
-     - 40.5 LSB²
-     - 1.47e-2
-     - 1.26e-2
-     - 1.06e-2
-   * - Catmull-Rom, retrained tables
-     - 43
-     - 40.5 LSB²
-     - 8.50e-3
-     - 6.82e-3
-     - 4.82e-3
-   * - ls6, shipped tables
-     - 38
-     - 11.8 LSB²
-     - 8.40e-3
-     - 6.63e-3
-     - 4.64e-3
-   * - ls6, retrained tables
-     - 28
-     - 11.8 LSB²
-     - 7.66e-3
-     - 6.16e-3
-     - 3.88e-3
-   * - Plant at the recovered instants
-     - 2 (column centres)
-     - 0
-     - 2.73e-3
-     - 1.35e-3
-     - 5.71e-4
+     - Erased columns at 30 dB
+   * - Before: no filter, ADC gain 48, Catmull-Rom, tables designed on
+       centred samples, baseline loop at ``bl_shift`` 6
+     - 1.23e-2
+     - 1.01e-2
+     - 1.19%
+   * - ADC clipping removed (no range limit)
+     - 1.23e-2
+     - 1.01e-2
+     - 0.42%
+   * - Baseline wander removed (``bl_shift`` 0)
+     - 9.33e-3
+     - 6.77e-3
+     - 0.42%
+   * - Tables designed on the recovered lanes
+     - 3.67e-3
+     - 1.52e-3
+     - 0.42%
+   * - Interpolator error removed (12-tap least-squares Farrow)
+     - 3.27e-3
+     - 1.17e-3
+     - 1.22%
+   * - Loop jitter removed (same interpolator at the column centres)
+     - 2.68e-3
+     - 8.50e-4
+     - 1.22%
+   * - Aliasing removed (plant at the column centres)
+     - 1.47e-3
+     - 1.07e-4
+     - 0.21%
 
-The last row runs the loop on the Catmull-Rom samples as usual but gives
-the equalizer the plant evaluated exactly at the recovered instants, plus ADC
-noise. It shows what the timing loop alone costs. There is no static phase
-offset. The recovered instants of both readers sit within 0.1 nm of the
-column centres on average (``r1_phase`` is 0 in dual-reader mode), and they
-scatter by about 0.55 nm, or 3.8% of a bit. That scatter matters because the
-detector is sensitive to phase. Without noise, moving every sample by 0.75 nm
-already gives 10 errors in 32,768 bits and by 1.5 nm gives 50.
+Clipping itself costs little, but at a gain of 48 the converter clips on
+long runs of large samples, and the thermal-asperity detector also fires on
+them (the 0.42% left without a range limit), so 1.2% of the columns were
+erased. The ingress baseline loop was the first real cost. Its slicer sits
+at a fixed level of 48 while the data levels spread from about 10 to 140,
+so the loop turns the data into about 7 LSB rms of baseline wander, more
+than the noise at 30 dB (1.2 LSB rms). The largest step is the tables.
+Tables designed on centred samples fit neither the interpolator's error
+nor the jitter of the recovered instants, and designing them on the lanes
+the equalizer actually receives cuts the 30 dB rate by more than four. What
+is left splits roughly evenly between the interpolator, the loop's phase
+jitter (about 0.55 nm) and aliasing.
 
-A better interpolator and retrained tables together cut the 30 dB error rate
-from 1.06e-2 to 3.9e-3, which is still far from 1e-3, so we built neither.
-Retrained tables also cost on column-synchronous samples, where the
-fixed-point loss is measured. At 23 dB the float BER there rises from
-1.03e-3 with the shipped tables to 3.10e-3 with tables designed on
-Catmull-Rom samples, and to 1.35e-3 with tables designed on ls6 samples.
-The interpolator pays off only once the readback is band-limited. Behind a
-fifth-order Butterworth low-pass at 0.5 cycles per column, the error power
-of ls6 falls from 12.0 to 2.5 LSB² (Catmull-Rom from 40.8 to 15.7), and at
-0.45 cycles per column to 1.3 LSB². Such a filter also changes the channel
-the tables and the Mueller-Muller loop see, and we have not studied that. The
-loop's phase scatter must shrink as well before the whole chain can reach
-1e-3 near 22.6 dB.
+We then tried anti-aliasing filters ahead of the converter, each with its
+own least-squares rows and its own tables (``python3
+dv/model/interp_study.py --filters``, two sectors per point, gain 38,
+``bl_shift`` 0):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Filter
+     - BER at 22 dB
+     - BER at 30 dB
+     - Interpolation error
+   * - None
+     - 3.51e-3
+     - 1.37e-3
+     - 10.8 LSB²
+   * - Butterworth, order 5, 1.2 GHz
+     - 4.30e-3
+     - 2.87e-3
+     - 7.0 LSB²
+   * - Butterworth, order 5, 1.4 GHz
+     - 3.77e-3
+     - 2.70e-3
+     - 9.0 LSB²
+   * - Bessel, order 5, 0.9 GHz
+     - 5.95e-3
+     - 2.98e-3
+     - 4.1 LSB²
+   * - Bessel, order 5, 1.2 GHz
+     - 4.47e-3
+     - 3.11e-3
+     - 6.2 LSB²
+   * - Bessel, order 5, 1.6 GHz
+     - 4.07e-3
+     - 2.09e-3
+     - 7.8 LSB²
+   * - Bessel, order 5, 2.0 GHz
+     - 3.95e-3
+     - 2.01e-3
+     - 8.7 LSB²
+
+No filter beats none on this plant. The plant's noise enters at the
+converter, so a filter only takes signal away, and a cutoff near the
+converter's Nyquist frequency (0.6 cycles per column, 1.2 GHz in
+dual-reader mode) takes more signal in the band than it saves in aliasing.
+A Butterworth filter also rings, which lengthens the pulse past what the
+12-tap equalizer and the three-column target can follow. We ship a
+fifth-order Bessel low-pass at 1.6 GHz (0.8 cycles per column at 2.0 G
+columns per second). It removes what would fold near DC, leaves the band
+alone, has no overshoot, and its pulse reaches only four columns either
+side, so the testbench plant costs no more than before. The rates with a
+filter differ from the no-filter row by about as much as two sectors of
+noise allow, so the choice among the gentle filters is not sharp.
+
+The interpolator keeps the four-tap cubic Farrow structure, with rows fitted
+by least squares to the band behind the filter (``interp_study.py
+--design``). Its error power is 7.9 LSB² against 13.2 LSB² for Catmull-Rom.
+The ADC gain is 38, so the largest clean readback (about 2.9) stays 3.4
+noise deviations at 18 dB below full scale. ``design_tables.py`` designs the
+bank tables on the fixed-point front end's lanes of a plant sector at zero
+frequency offset, every mode and bin, at 24 dB. A conventional sector that
+learns a 0.1% offset from zero can slip, and a slipped training sector
+spoils its bin, so the training sectors run at zero offset, and any
+1024-column block whose residual is over three times the median is left out
+as well. The column-synchronous comparisons (``make fxloss`` and the
+model's detector tests) keep tables designed on centred samples, written
+beside the bank tables as ``centred_sets``.
+
+The testbench writes ``bl_shift`` 0 as well as ``gain_shift`` 0, so neither
+ingress loop moves on clean data. The asperity's decaying baseline is then
+not followed by the loop, and the asperity tests measure relock with that
+tail in the data.
 
 The loop integrator is not cleared between the sectors of a read. The
 preamble left after a sector starts is too short to learn a 0.1% frequency

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Where the whole-chain error floor of dual-reader mode comes from: interpolator, tables or timing."""
+"""Sources of the dual-reader whole-chain error floor, and the design of the Farrow rows."""
 
 import argparse
 import contextlib
@@ -7,7 +7,6 @@ import pathlib
 import sys
 
 import numpy as np
-import scipy.signal
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
@@ -21,10 +20,13 @@ SAMPLES_PER_COLUMN = plant.ADC_RATE / plant.column_rate(MODE)
 FREQ_OFFSET = 0.001
 BANK = 1
 DESIGN_SEED = 5
-DESIGN_COLUMNS = 50000
+DESIGN_COLUMNS = 60000
+STUDY_TRAIN_COLUMNS = 24000
+OLD_BL_SHIFT = 6
 
-# Catmull-Rom Farrow rows (powers of mu) over the taps z[m-1] .. z[m+2]
+# Farrow rows (powers of mu) over the taps z[m-1] .. z[m+2]
 CATMULL_ROM = np.array([[0, 1, 0, 0], [-0.5, 0, 0.5, 0], [1, -2.5, 2, -0.5], [-0.5, 1.5, -1.5, 0.5]])
+SHIPPED = np.vstack([[0, 64, 0, 0], model.FARROW_ROWS]) / 64
 
 
 @contextlib.contextmanager
@@ -46,7 +48,8 @@ def farrow(rows, samples, position):
     base = np.floor(position).astype(np.int64)
     frac = position - base
     lo = first_tap(rows.shape[1])
-    c = [sum(rows[p][k] * samples[base + lo + k] for k in range(rows.shape[1])) for p in range(4)]
+    index = np.clip(base[None, :] + lo + np.arange(rows.shape[1])[:, None], 0, len(samples) - 1)
+    c = rows @ samples[index]
     return c[0] + frac * (c[1] + frac * (c[2] + frac * c[3]))
 
 
@@ -64,241 +67,248 @@ def farrow_scalar(rows):
     return interpolate
 
 
-def sample_grid(islands):
-    pitch = plant.BIT_PITCH / SAMPLES_PER_COLUMN
-    return pitch, np.arange(int((islands["bits"].shape[1] - 8) * SAMPLES_PER_COLUMN)) * pitch
-
-
 def least_squares_farrow(taps, seed=DESIGN_SEED):
     """Cubic Farrow rows over taps samples, fitted by least squares to the
-    noiseless readback of random media at random fractions, both readers."""
+    noiseless readback of random dual-reader media at random fractions, with
+    the mu^0 row held at the sample itself."""
     rng = np.random.default_rng(seed)
     islands = plant.media(DESIGN_COLUMNS, MODE, rng)
-    pitch, grid = sample_grid(islands)
+    pitch = plant.BIT_PITCH / SAMPLES_PER_COLUMN
+    grid = np.arange(int((DESIGN_COLUMNS - 8) * SAMPLES_PER_COLUMN)) * pitch
     lo = first_tap(taps)
     m = np.arange(16, len(grid) - 16)
     rows, target = [], []
     for head in HEADS:
-        samples = plant.readback_at(islands, MODE, head, grid) * plant.ADC_GAIN
+        samples = plant.readback_at(islands, MODE, head, grid)
         mu = rng.random(len(m))
-        target.append(plant.readback_at(islands, MODE, head, (m + mu) * pitch) * plant.ADC_GAIN)
-        rows.append(np.stack([samples[m + lo + k] * mu**p for p in range(4) for k in range(taps)], axis=1))
+        target.append(plant.readback_at(islands, MODE, head, (m + mu) * pitch) - samples[m])
+        rows.append(np.stack([samples[m + lo + k] * mu**p for p in (1, 2, 3) for k in range(taps)], axis=1))
     fit = np.linalg.lstsq(np.concatenate(rows), np.concatenate(target), rcond=None)[0]
-    return fit.reshape(4, taps)
+    unit = np.zeros(taps)
+    unit[-lo] = 1.0
+    return np.vstack([unit, fit.reshape(3, taps)])
 
 
-def alias_bound(mu, taps=12, seed=DESIGN_SEED):
-    """Error power of the best fixed linear filter at one fraction, which no
-    interpolator on the same samples can beat."""
+def interpolation_error(rows, columns=20000, seed=9):
+    """Mean square interpolation error in LSB at random fractions."""
     rng = np.random.default_rng(seed)
-    islands = plant.media(DESIGN_COLUMNS, MODE, rng)
-    pitch, grid = sample_grid(islands)
+    islands = plant.media(columns, MODE, rng)
+    pitch = plant.BIT_PITCH / SAMPLES_PER_COLUMN
+    grid = np.arange(int((columns - 8) * SAMPLES_PER_COLUMN)) * pitch
     samples = plant.readback_at(islands, MODE, 0.0, grid) * plant.ADC_GAIN
     m = np.arange(16, len(grid) - 16)
-    target = plant.readback_at(islands, MODE, 0.0, (m + mu) * pitch) * plant.ADC_GAIN
-    a = np.stack([samples[m + first_tap(taps) + k] for k in range(taps)], axis=1)
-    fit = np.linalg.lstsq(a, target, rcond=None)[0]
-    return float(np.mean((a @ fit - target) ** 2))
+    mu = rng.random(len(m))
+    exact = plant.readback_at(islands, MODE, 0.0, (m + mu) * pitch) * plant.ADC_GAIN
+    return float(np.mean((farrow(rows, samples, m + mu) - exact) ** 2))
 
 
-def band_limited_error(rows, cutoff, order=5, seed=DESIGN_SEED):
-    """Interpolation error power when the readback first passes a Butterworth
-    low-pass (cutoff in cycles per column), as an AFE filter ahead of the ADC
-    would do. The readback is taken on a grid six times finer than the
-    columns, so every ADC sample (every fifth point) and every column centre
-    (every sixth) falls on it."""
-    rng = np.random.default_rng(seed)
-    islands = plant.media(DESIGN_COLUMNS // 2, MODE, rng)
-    fine = plant.BIT_PITCH / 6 * np.arange((islands["bits"].shape[1] - 8) * 6)
-    signal = plant.readback_at(islands, MODE, 0.0, fine) * plant.ADC_GAIN
-    if cutoff is not None:
-        b, a = scipy.signal.butter(order, cutoff / 3)
-        signal = scipy.signal.lfilter(b, a, signal)
-    columns = np.arange(64, len(fine) // 6 - 64)
-    interpolated = farrow(rows, signal[::5], columns * 1.2)
-    return float(np.mean((interpolated - signal[6 * columns]) ** 2))
+# Plant variants
 
 
-def interpolated_training(rows):
-    """design_tables.training_set on noisy ADC samples at 1.2 samples per
-    column and 0.1% offset, interpolated to the column centres."""
+def gaussian_pulse(rate):
+    """The unfiltered pulse in the table form of srdc_float.filtered_pulse."""
+    half = int(np.ceil(5 * plant.SIGMA_X / plant.PULSE_STEP))
+    x = np.arange(-half, half + 1) * plant.PULSE_STEP
+    return x[0], np.exp(-(x**2) / (2 * plant.SIGMA_X**2))
+
+
+def band_limited_pulse(rate):
+    """The pulse behind an ideal zero-phase low-pass at the ADC's Nyquist
+    frequency for dual-reader mode (0.6 cycles per column)."""
+    half = 8192
+    x = np.arange(-half, half) * plant.PULSE_STEP
+    spectrum = np.fft.fft(np.fft.ifftshift(np.exp(-(x**2) / (2 * plant.SIGMA_X**2))))
+    freq = np.fft.fftfreq(len(x), plant.PULSE_STEP) * plant.BIT_PITCH
+    table = np.fft.fftshift(np.real(np.fft.ifft(np.where(np.abs(freq) < SAMPLES_PER_COLUMN / 2, spectrum, 0))))
+    keep = np.nonzero(np.abs(table) > plant.PULSE_FLOOR)[0]
+    return x[keep[0]], table[keep[0] : keep[-1] + 1]
+
+
+PULSES = {"none": gaussian_pulse, "filter": plant.filtered_pulse, "brick": band_limited_pulse}
+
+
+@contextlib.contextmanager
+def plant_variant(case):
+    """The plant of one study case: pulse, ADC gain and ADC range."""
+    pulse = PULSES[case["pulse"]]
+    table = pulse(plant.column_rate(MODE))
+    saved = dict(plant._PULSES)
+    plant._PULSES.clear()
+    plant._PULSES[plant.column_rate(MODE)] = table
+    limits = (-np.inf, np.inf) if not case["clip"] else plant.ADC_RANGE
+    try:
+        with swapped(plant, "ADC_GAIN", case["gain"]), swapped(plant, "ADC_RANGE", limits):
+            yield
+    finally:
+        plant._PULSES.clear()
+        plant._PULSES.update(saved)
+
+
+# Lanes of one case
+
+
+def lanes(case, snr, columns, rng, offset_nm=0.0):
+    """Float front-end lanes (columns -8 .. L-1), erasure flags and written
+    bits of one dual-reader sector on the case's plant.
+
+    case["lanes"] is "recovered" (the loop's instants), "centred" (the same
+    interpolator at the column centres, no loop jitter) or "plant" (the
+    plant itself at the column centres plus ADC noise, no aliasing and no
+    interpolation error either).
+    """
+    data = rng.integers(0, 2, (2, columns))
+    islands = plant.testbench_media(data, plant.PREAMBLE_LEN, plant.SYNC_PATTERN, 400, rng)
+    pitch = plant.BIT_PITCH / (SAMPLES_PER_COLUMN * (1 + FREQ_OFFSET))
+    start = plant.START_LAG * pitch
+    heads = [head + offset_nm for head in HEADS]
+    centres = (plant.PREAMBLE_LEN + 16 + np.arange(-model.EQ_HIST, columns)) * plant.BIT_PITCH
+    if case["lanes"] == "plant":
+        sigma = 10 ** (-snr / 20)
+        x = [plant.readback_at(islands, MODE, head, centres) + sigma * rng.standard_normal(len(centres)) for head in heads]
+        x = np.clip(np.round(np.array(x) * plant.ADC_GAIN), *plant.ADC_RANGE)
+        erase = (x[0] <= -128) | (x[0] >= 127) | (x[1] <= -128) | (x[1] >= 127)
+        return x[0], x[1], erase, data
+    afe = plant.afe_sector(islands, MODE, SAMPLES_PER_COLUMN, FREQ_OFFSET, offset_nm, snr, rng, start_nm=start)
+    cfg = dict(plant.testbench_config(MODE), bl_shift=case["baseline"])
+    with swapped(plant, "cubic", farrow_scalar(case["rows"])):
+        fe = plant.float_frontend(afe, cfg, MODE, columns)
+    if not fe["sync_found"]:
+        raise ValueError(f"sync mark missed at {snr} dB")
+    if case["lanes"] == "recovered":
+        return fe["x0"], fe["x1"], fe["erase"], data
+    z, flag = plant.float_ingress(afe, cfg, MODE)
+    position = (centres - start) / pitch
+    lo = first_tap(case["rows"].shape[1])
+    index = np.clip(np.floor(position).astype(np.int64)[None, :] + lo + np.arange(case["rows"].shape[1])[:, None], 0, z.shape[1] - 1)
+    x0, x1 = (farrow(case["rows"], z[reader], position) for reader in range(2))
+    erase = flag[0][index].any(axis=0) | flag[1][index].any(axis=0)
+    return x0, x1, erase, data
+
+
+def case_tables(case):
+    """Float entry of bank BANK for the case, designed on centred plant
+    samples or on the case's own lanes at the design SNR."""
 
     def training_set(mode, offset_nm, rng):
-        islands = plant.media(design_tables.TRAIN_COLUMNS, mode, rng)
-        columns = islands["bits"].shape[1]
-        pitch = plant.BIT_PITCH / (SAMPLES_PER_COLUMN * (1 + FREQ_OFFSET))
-        grid = pitch * (rng.random() + np.arange(int(columns * SAMPLES_PER_COLUMN) + 8))
-        position = np.clip((np.arange(columns) * plant.BIT_PITCH - grid[0]) / pitch, 4, len(grid) - 6)
-        sigma = 10 ** (-design_tables.SNR_DB / 20)
-        lanes = []
-        for head in (offset_nm, plant.TRACK_PITCH + offset_nm):
-            adc = plant.readback_at(islands, mode, head, grid) + sigma * rng.standard_normal(len(grid))
-            adc = np.clip(np.round(adc * plant.ADC_GAIN), -128, 127)
-            lanes.append(np.clip(np.round(farrow(rows, adc, position)), -128, 127))
-        return np.stack(lanes), 2 * plant.detected_bits(islands, mode) - 1
+        x0, x1, erase, data = lanes(dict(case, lanes="plant" if case["tables"] == "centred" else case["lanes"]),
+                                    design_tables.SNR_DB, STUDY_TRAIN_COLUMNS, rng, offset_nm)
+        x = np.stack([x0, x1])[:, model.EQ_HIST :]
+        usable = np.convolve(erase[model.EQ_HIST :], np.ones(2 * design_tables.EDGE + 1), mode="same") == 0
+        return x, 2 * data - 1, usable
 
-    return training_set
+    rng = np.random.default_rng(design_tables.SEED)
+    offset = design_tables.bin_offsets()[BANK]
+    with swapped(design_tables, "training_set", training_set):
+        design = design_tables.design_float(MODE, offset, rng)
+    entry = design_tables.quantize_bin(design, design_tables.bin_scale(design), offset)["float"]
+    return [entry] * (BANK + 1)
 
 
-def dual_tables(rows):
-    with swapped(design_tables, "training_set", interpolated_training(rows)):
-        bins = design_tables.design_set(MODE, np.random.default_rng(design_tables.SEED))["bins"]
-    return [b["float"] for b in bins]
-
-
-def detect(x0, x1, erase, entries, columns):
-    banks = [BANK] * model.num_segments(columns)
-    start = model.init_state(plant.SYNC_PATTERN, False)
-    hard, _ = plant.detect_sector(x0, x1, erase, columns, MODE, entries, banks, start)
-    return hard[:, :2]
-
-
-def noiseless(rows, entries, columns=16384, seed=11, shift_nm=0.0):
-    """Errors and interpolation error power without noise, at the column
-    centres (rows None) or interpolated from the 1.2 samples per column grid."""
-    rng = np.random.default_rng(seed)
-    data = rng.integers(0, 2, (2, columns))
-    islands = plant.testbench_media(data, plant.PREAMBLE_LEN, plant.SYNC_PATTERN, 400, rng)
-    centres = (plant.PREAMBLE_LEN + 16 + np.arange(columns)) * plant.BIT_PITCH
-    pitch, grid = sample_grid(islands)
-    lanes = []
-    power = 0.0
-    for head in HEADS:
-        exact = plant.readback_at(islands, MODE, head, centres) * plant.ADC_GAIN
-        if rows is None:
-            lane = plant.readback_at(islands, MODE, head, centres + shift_nm) * plant.ADC_GAIN
-        else:
-            lane = farrow(rows, plant.readback_at(islands, MODE, head, grid) * plant.ADC_GAIN, centres / pitch)
-        power += np.mean((lane - exact) ** 2) / 2
-        lanes.append(np.concatenate([np.zeros(model.EQ_HIST), lane]))
-    hard = detect(lanes[0], lanes[1], np.zeros(columns + model.EQ_HIST, dtype=bool), entries, columns)
-    return int((hard != data.T).sum()), data.size, power
-
-
-def synchronous(entries, snr, sectors=4, columns=16384):
-    """Float BER on column-synchronous samples, as in the first comparison of
-    make fxloss, leaving out the first 16 columns of each sector."""
-    errors = bits = 0
+def chain_ber(case, entries, snr, sectors, columns):
+    errors = bits = erased_columns = 0
     for sector in range(sectors):
-        rng = np.random.default_rng(1000 * sector + int(10 * snr))
-        data = rng.integers(0, 2, (2, columns))
-        islands = plant.media(columns, MODE, rng, data)
-        x0, x1 = (np.concatenate([np.zeros(model.EQ_HIST), lane]) for lane in plant.lanes(islands, MODE, 0.0, snr, rng))
-        hard = detect(x0, x1, np.zeros(columns + model.EQ_HIST, dtype=bool), entries, columns)
-        errors += int((hard[16:] != data.T[16:]).sum())
-        bits += 2 * (columns - 16)
-    return errors / bits
-
-
-def chain_sector(snr, columns, seed):
-    """plant.chain_sector that also returns the media."""
-    rng = np.random.default_rng(seed)
-    data = rng.integers(0, 2, (2, columns))
-    islands = plant.testbench_media(data, plant.PREAMBLE_LEN, plant.SYNC_PATTERN, 400, rng)
-    start = plant.START_LAG * plant.BIT_PITCH / (SAMPLES_PER_COLUMN * (1 + FREQ_OFFSET))
-    afe = plant.afe_sector(islands, MODE, SAMPLES_PER_COLUMN, FREQ_OFFSET, 0.0, snr, rng, start_nm=start)
-    return afe, data, islands, rng
-
-
-def chain(rows, entries, snr, sectors, columns, ideal=False):
-    """Float whole-chain BER with the given interpolator and tables. With
-    ideal, the loop runs on the interpolator, but the equalizer gets the plant
-    evaluated at the recovered instants plus ADC noise. Also returns the mean
-    of the instants of each reader and their deviation from the column
-    centres in nm."""
-    errors = bits = 0
-    offsets = []
-    pitch = plant.BIT_PITCH / (SAMPLES_PER_COLUMN * (1 + FREQ_OFFSET))
-    centres = (plant.PREAMBLE_LEN + 16 + np.arange(columns)) * plant.BIT_PITCH
-    for sector in range(sectors):
-        afe, data, islands, rng = chain_sector(snr, columns, 2000 + 1000 * sector + int(10 * snr))
-        instants = []
-        inner = farrow_scalar(rows)
-
-        def recorded(z, flag, m, f):
-            instants.append(m + f)
-            return inner(z, flag, m, f)
-
-        with swapped(plant, "cubic", recorded):
-            fe = plant.float_frontend(afe, plant.testbench_config(MODE), MODE, columns)
-        if not fe["sync_found"]:
-            raise ValueError(f"sync mark missed at {snr} dB in sector {sector}")
-
-        # Reader 0 and reader 1 alternate, one call each per instant
-        position = plant.START_LAG * pitch + np.array(instants).reshape(-1, 2) * pitch
-        k0 = fe["ks"] + 1
-        offsets.append(position[k0 : k0 + columns] - centres[:, None])
-        x0, x1 = fe["x0"], fe["x1"]
-        if ideal:
-            index = k0 + np.arange(-model.EQ_HIST, columns)
-            sigma = 10 ** (-snr / 20)
-            lanes = [plant.readback_at(islands, MODE, head, position[index, reader]) + sigma * rng.standard_normal(len(index))
-                     for reader, head in enumerate(HEADS)]
-            x0, x1 = (np.clip(np.round(lane * plant.ADC_GAIN), -128, 127) for lane in lanes)
-        hard = detect(x0, x1, fe["erase"], entries, columns)
-        erased = fe["erase"][model.EQ_HIST :]
-        errors += int(np.where(erased, 0, (hard != data.T).sum(axis=1)).sum())
+        rng = np.random.default_rng(2000 + 1000 * sector + int(10 * snr))
+        x0, x1, erase, data = lanes(case, snr, columns, rng)
+        banks = [BANK] * model.num_segments(columns)
+        start = model.init_state(plant.SYNC_PATTERN, False)
+        hard, _ = plant.detect_sector(x0, x1, erase, columns, MODE, entries, banks, start)
+        erased = erase[model.EQ_HIST :]
+        errors += int(np.where(erased, 0, (hard[:, :2] != data.T).sum(axis=1)).sum())
         bits += int(np.sum(~erased)) * 2
-    offsets = np.concatenate(offsets)
-    return errors / bits, offsets.mean(axis=0), float(offsets.std())
+        erased_columns += int(np.sum(erased))
+    return errors / bits, erased_columns / (sectors * columns)
+
+
+def cases(ls12):
+    """The floor's sources removed one after another, then the shipped chain
+    with one choice at a time undone."""
+    old = {"pulse": "none", "gain": 48, "clip": True, "baseline": OLD_BL_SHIFT, "rows": CATMULL_ROM,
+           "lanes": "recovered", "tables": "centred"}
+    steps = [("before: no filter, gain 48, Catmull-Rom, tables on centred samples, bl_shift 6", old)]
+    steps.append(("ADC clipping removed (no range limit)", dict(steps[-1][1], clip=False)))
+    steps.append(("baseline wander removed (bl_shift 0)", dict(steps[-1][1], baseline=0)))
+    steps.append(("tables designed on the recovered lanes", dict(steps[-1][1], tables="recovered")))
+    steps.append(("interpolator error removed (12-tap least-squares Farrow)", dict(steps[-1][1], rows=ls12)))
+    steps.append(("loop jitter removed (interpolated at the column centres)", dict(steps[-1][1], lanes="centred")))
+    steps.append(("aliasing removed (plant at the column centres)", dict(steps[-1][1], lanes="plant")))
+    shipped = {"pulse": "filter", "gain": plant.ADC_GAIN, "clip": True, "baseline": 0, "rows": SHIPPED,
+               "lanes": "recovered", "tables": "recovered"}
+    steps.append(("shipped: filter, gain 38, least-squares rows, tables on recovered lanes, bl_shift 0", shipped))
+    steps.append(("shipped with Catmull-Rom rows", dict(shipped, rows=CATMULL_ROM)))
+    steps.append(("shipped with tables designed on centred samples", dict(shipped, tables="centred")))
+    steps.append(("shipped with bl_shift 6", dict(shipped, baseline=OLD_BL_SHIFT)))
+    return steps
+
+
+def butterworth_poles():
+    omega = 2 * np.pi * plant.AAF_CUTOFF_GHZ
+    return omega * np.exp(1j * (np.pi / 2 + np.pi * (2 * np.arange(plant.AAF_ORDER) + 1) / (2 * plant.AAF_ORDER)))
+
+
+FILTERS = [("none", None, 0), ("butterworth", 1.2, 5), ("butterworth", 1.4, 5), ("bessel", 0.9, 5),
+           ("bessel", 1.2, 5), ("bessel", 1.6, 5), ("bessel", 2.0, 5)]
+
+
+def filter_sweep(args):
+    """Float whole chain behind each filter, with its own least-squares rows
+    and tables designed on its own recovered lanes."""
+    print(f"float whole chain per filter, {args.sectors} sectors of {args.columns} columns, gain "
+          f"{plant.ADC_GAIN}, bl_shift 0: BER and interpolation error power of the fitted rows")
+    for kind, cutoff, order in FILTERS:
+        plant._PULSES.clear()
+        poles = butterworth_poles if kind == "butterworth" else plant.aaf_poles
+        with swapped(plant, "AAF_CUTOFF_GHZ", cutoff or plant.AAF_CUTOFF_GHZ), swapped(plant, "AAF_ORDER", order or 5), \
+                swapped(plant, "aaf_poles", poles):
+            case = {"pulse": "filter" if cutoff else "none", "gain": plant.ADC_GAIN, "clip": True, "baseline": 0,
+                    "lanes": "recovered", "tables": "recovered"}
+            with plant_variant(case):
+                case["rows"] = least_squares_farrow(4)
+                entries = case_tables(case)
+                rates = [chain_ber(case, entries, snr, args.sectors, args.columns)[0] for snr in args.snr]
+                power = interpolation_error(case["rows"])
+        plant._PULSES.clear()
+        label = "no filter" if cutoff is None else f"{kind} order {order} at {cutoff} GHz"
+        text = ", ".join(f"{snr:g} dB {ber:.2e}" for snr, ber in zip(args.snr, rates))
+        print(f"  {label}: {text}, interpolation error {power:.1f} LSB^2", flush=True)
 
 
 def main(argv=None):
     parser = argparse.ArgumentParser(description="sources of the dual-reader whole-chain error floor")
-    parser.add_argument("--snr", type=float, nargs="+", default=[21, 23, 30])
+    parser.add_argument("--design", action="store_true", help="print the four-tap Farrow rows in 1/64 and stop")
+    parser.add_argument("--filters", action="store_true", help="compare filters ahead of the ADC and stop")
+    parser.add_argument("--snr", type=float, nargs="+", default=[22, 30])
     parser.add_argument("--sectors", type=int, default=2)
     parser.add_argument("--columns", type=int, default=16384)
     args = parser.parse_args(argv)
 
-    # Interpolators and tables
-    shipped = [b["float"] for b in design_tables.load()["sets"]["dual"]["bins"]]
-    six = least_squares_farrow(6)
-    print("least-squares cubic Farrow rows on z[m-2] .. z[m+3], mu^0 to mu^3:")
-    for row in six:
-        print("  " + " ".join(f"{v:+.4f}" for v in row))
     four = least_squares_farrow(4)
-    print("designing dual-reader tables on interpolated samples", flush=True)
-    retrained = {"catmull-rom": dual_tables(CATMULL_ROM), "ls6": dual_tables(six)}
+    if args.design:
+        print("four-tap Farrow rows of mu, mu^2 and mu^3 over z[m-1] .. z[m+2], in 1/64:")
+        for row in four[1:]:
+            print("  " + " ".join(f"{int(v):4d}" for v in np.round(row * 64)))
+        return 0
+    if args.filters:
+        filter_sweep(args)
+        return 0
 
-    # Noiseless floor
-    print("without noise, 32,768 bits: errors, interpolation error power (LSB^2)")
-    print(f"  column centres: {noiseless(None, shipped)[0]}")
-    for shift in (0.75, 1.5):
-        print(f"  column centres moved {shift} nm: {noiseless(None, shipped, shift_nm=shift)[0]}")
-    cases = [("catmull-rom", CATMULL_ROM, shipped), ("ls4", four, shipped), ("ls6", six, shipped),
-             ("catmull-rom, retrained tables", CATMULL_ROM, retrained["catmull-rom"]),
-             ("ls6, retrained tables", six, retrained["ls6"])]
-    for name, rows, entries in cases:
-        errors, _, power = noiseless(rows, entries)
-        print(f"  {name}: {errors}, {power:.1f}", flush=True)
-    for mu in (0.25, 0.5):
-        print(f"  best 12-tap fixed filter at mu = {mu}: error power {alias_bound(mu):.1f}")
+    print("interpolation error power in LSB^2 at random fractions, dual-reader, gain "
+          f"{plant.ADC_GAIN}, without and with the AAF")
+    ls12 = {}
+    for pulse in ("none", "filter"):
+        with plant_variant({"pulse": pulse, "gain": plant.ADC_GAIN, "clip": True}):
+            ls12[pulse] = least_squares_farrow(12)
+            print(f"  {pulse}: catmull-rom {interpolation_error(CATMULL_ROM):.2f}, shipped rows "
+                  f"{interpolation_error(SHIPPED):.2f}, 12-tap least squares {interpolation_error(ls12[pulse]):.2f}",
+                  flush=True)
 
-    print("column-synchronous samples at 23 dB, float BER")
-    for name, entries in (("shipped tables", shipped), ("catmull-rom retrained", retrained["catmull-rom"]),
-                          ("ls6 retrained", retrained["ls6"])):
-        print(f"  {name}: {synchronous(entries, 23.0):.2e}", flush=True)
-
-    print("interpolation error power (LSB^2) behind a fifth-order Butterworth low-pass")
-    for cutoff in (None, 0.5, 0.45):
-        label = "no filter" if cutoff is None else f"cutoff {cutoff} per column"
-        print(f"  {label}: catmull-rom {band_limited_error(CATMULL_ROM, cutoff):.1f}, "
-              f"ls6 {band_limited_error(six, cutoff):.1f}", flush=True)
-
-    # Whole chain
-    print(f"float whole chain, {args.sectors} sectors of {args.columns} columns, {FREQ_OFFSET:+.1%} offset")
-    cases = [("catmull-rom", CATMULL_ROM, shipped, False),
-             ("catmull-rom, retrained tables", CATMULL_ROM, retrained["catmull-rom"], False),
-             ("ls6", six, shipped, False), ("ls6, retrained tables", six, retrained["ls6"], False),
-             ("ideal samples at the recovered instants", CATMULL_ROM, shipped, True)]
-    for name, rows, entries, ideal in cases:
-        results = [chain(rows, entries, snr, args.sectors, args.columns, ideal) for snr in args.snr]
-        rates = ", ".join(f"{snr:g} dB {ber:.2e}" for snr, (ber, _, _) in zip(args.snr, results))
+    print(f"float whole chain, {args.sectors} sectors of {args.columns} columns, {FREQ_OFFSET:+.1%} offset, "
+          "BER and erased share of columns")
+    for name, case in cases(ls12["none"]):
+        with plant_variant(case):
+            entries = case_tables(case)
+            results = [chain_ber(case, entries, snr, args.sectors, args.columns) for snr in args.snr]
+        rates = ", ".join(f"{snr:g} dB {ber:.2e} ({erased:.2%} erased)" for snr, (ber, erased) in zip(args.snr, results))
         print(f"  {name}: {rates}", flush=True)
-        if ideal:
-            for snr, (_, mean, deviation) in zip(args.snr, results):
-                print(f"  recovered instants at {snr:g} dB: mean {mean[0]:+.2f} nm (reader 0), {mean[1]:+.2f} nm (reader 1), "
-                      f"deviation {deviation:.2f} nm from the column centres")
     return 0
 
 
