@@ -280,7 +280,60 @@ erased columns (0.5 to 1.3% of every clean sector, see the known issues)
 count as columns without errors, as in the testbench.
 
 The figures come from ``python3 dv/model/srdc_float.py --clean --snr 30
---freq 0.001 -0.001 --columns 32768 --sectors 4``.
+--freq 0.001 -0.001 --columns 32768 --sectors 4``. They were measured on
+the plant before the AFE filter and the gain of 38, where the error rates
+were higher, so they still hold as upper bounds and have not been
+measured again.
+
+Bit-error limits
+----------------
+
+Every test that checks bits at 25 dB or more holds each sector's bit-error
+rate, over the columns that are not erased, to a limit per mode
+(``bit_error_limit_ppm`` in ``dv/tb/srdc_tb_checker.sv``). The limit is the
+float model's whole chain on the same plant at 30 dB, two 16,384-column
+sectors at 0 and two at +0.1% per mode: with ``M`` and ``V`` the mean and
+variance of the errors per 1024-column block, the limit is ``M + 5 *
+sqrt(V)`` over the bits of one block. A sector of 1,024 columns or more in
+lock stays below it, and a sector that has slipped or uses the wrong bank
+is near one half. Float sectors that lose lock themselves are left out, as
+for the lock limits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Float sectors in lock
+     - Float error rate
+     - ``M``
+     - ``V``
+     - Limit
+     - Limit before
+   * - Conventional
+     - 3 of 4
+     - 1.81%
+     - 18.6
+     - 31.6
+     - 45,600 ppm
+     - 50,000 ppm
+   * - SRTR
+     - 4 of 4
+     - 1.46%
+     - 29.9
+     - 111.5
+     - 40,400 ppm
+     - 100,000 ppm
+   * - Dual-reader
+     - 4 of 4
+     - 0.10%
+     - 2.1
+     - 3.8
+     - 5,800 ppm
+     - 20,000 ppm
+
+The figures come from ``python3 dv/model/srdc_float.py --clean --snr 30
+--freq 0 0.001 --columns 16384 --sectors 2``, which prints the limit per
+mode. The asperity tests keep their own dual-reader limit of 3%.
 
 Fixed-point loss
 ----------------
@@ -291,18 +344,20 @@ the bit-exact one needs at most 0.3 dB more SNR there.
 
 The first comparison feeds both detectors the same column-synchronous
 samples. The plant is sampled at the column centres and quantized by the
-ADC, so only the equalizer and detector differ. Each SNR point counts
-262,144 bits (eight 16,384-column sectors, two tracks).
+ADC, so only the equalizer and detector differ. It uses the tables designed
+on centred samples (``centred_sets`` in ``bank_tables.json``). Each SNR
+point counts 262,144 bits (eight 16,384-column sectors, two tracks).
 
 The second runs the whole chain from ADC samples on the testbench plant
 with +0.1% frequency offset and the testbench's register settings: ingress,
-timing recovery, equalizer and detector. The float side uses the front end
-of ``dv/model/srdc_float.py``, which has the loop structure of the
-specification's front end in floating point with no quantization of
-internal values (the ADC codes stay 8-bit, because the converter belongs to
-the plant). Each point counts about 127,000 bits (four 16,384-column
-sectors, two tracks, over the columns that are not erased). Both sides see
-the same erasure flags, because the flags come from the raw ADC codes.
+timing recovery, equalizer and detector, with the bank tables. The float
+side uses the front end of ``dv/model/srdc_float.py``, which has the loop
+structure of the specification's front end in floating point with no
+quantization of internal values (the ADC codes stay 8-bit, because the
+converter belongs to the plant). Each point counts about 131,000 bits (four
+16,384-column sectors, two tracks, over the columns that are not erased).
+Both sides see the same erasure flags, because the flags come from the raw
+ADC codes.
 
 .. list-table::
    :header-rows: 1
@@ -314,30 +369,46 @@ the same erasure flags, because the flags come from the raw ADC codes.
      - Loss
    * - Column-synchronous
      - 262,144
-     - 22.61 dB
-     - 22.68 dB
-     - -0.07 dB
+     - 23.34 dB
+     - 23.18 dB
+     - 0.16 dB
    * - Whole chain, +0.1%
-     - about 127,000
-     - not reached
-     - not reached
-     - 0.00 dB at BER 2e-2 (17.85 dB against 17.84 dB)
+     - 131,072
+     - 34.68 dB
+     - 34.82 dB
+     - -0.15 dB
 
-The whole chain never reaches BER 1e-3 in either model. Its error rate
-falls from 4.2% at 13 dB to 1.5% at 21 dB and is still 0.98% at 30 dB in
-the float model, so we give the gap at BER 2e-2 as well. At every point the
-error rates of the two models are within 2% of each other, so the front
-end's fixed-point arithmetic costs nothing measurable and no stage needs to
-be widened. A noiseless run, also printed by ``make fxloss``,
-shows where the floor comes from: the float equalizer and detector make no
-error on samples taken at the column centres, but 99 errors in 16,384 bits
-(0.6%) on cubic interpolation from the 1.2 samples per column of
-dual-reader mode at 2.0 G columns per second. The design notes (interpolation
-error floor) trace it to aliasing at 1.2 samples per column, to the tables
-and to the loop's phase jitter, as measured by
-``python3 dv/model/interp_study.py`` (about three and a half minutes).
-``make fxloss`` exits 1 until the whole chain reaches
-1e-3. It takes about five minutes.
+.. list-table:: Whole chain, dual-reader, +0.1%
+   :header-rows: 1
+
+   * - SNR
+     - Bit-exact BER
+     - Float BER
+   * - 24 dB
+     - 2.75e-3
+     - 2.68e-3
+   * - 28 dB
+     - 1.60e-3
+     - 1.42e-3
+   * - 32 dB
+     - 1.26e-3
+     - 1.24e-3
+   * - 36 dB
+     - 8.93e-4
+     - 9.16e-4
+   * - 40 dB
+     - 9.38e-4
+     - 8.93e-4
+
+The whole chain reaches 1e-3 only on the flat end of its curve, between 32
+and 36 dB, and levels off near 9e-4 above that. There a change of a few
+percent in BER moves the crossing by a dB, so the loss figure is less sure
+than its size suggests. At every point the two models are within 13% of
+each other, and at 32 dB and above within 5%. The design notes (whole-chain
+error floor) give what is left of the floor. ``make fxloss`` exits 0 when
+both rows reach 1e-3 with at most 0.3 dB of loss. It took 18 minutes with
+one job on a loaded machine (``--jobs 2`` is the default) and prints the
+conventional and SRTR whole-chain curves after the judged rows.
 
 Formal proofs
 -------------

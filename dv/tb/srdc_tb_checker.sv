@@ -16,10 +16,11 @@ module srdc_tb_checker
   bit check_bits;
   bit check_latency = 1;
   int latency_limit = 1800;
-  // Bit error limits per mode (conventional, SRTR, dual) on columns that are not erased. They sit
-  // well above the rates the bank tables give on interpolated samples and well below a misaligned
-  // or wrongly banked sector, which is near one half.
-  int bit_error_limit_ppm[3] = '{50000, 100000, 20000};
+  // Bit error limits per mode (conventional, SRTR, dual) on columns that are not erased, from the
+  // float model's whole chain on the same plant at 30 dB: the mean plus five standard deviations
+  // of its 1024-column blocks, so a sector of 1,024 columns or more in lock stays below them. A
+  // misaligned or wrongly banked sector is near one half.
+  int bit_error_limit_ppm[3] = '{45600, 40400, 5800};
 
   int errors;
   int packets;
