@@ -934,6 +934,7 @@ def main(argv=None):
     parser.add_argument("--float-stages", default="",
                         help="comma-separated stages (ingress, interp, loop, detector) run in float on the fixed side")
     parser.add_argument("--clean", action="store_true", help="float error statistics per mode instead of the loss")
+    parser.add_argument("--chain-only", action="store_true", help="leave out the column-synchronous row")
     parser.add_argument("--modes", type=int, nargs="+", default=[MODE_CONV, MODE_SRTR, MODE_DUAL])
     args = parser.parse_args(argv)
     tables = design_tables.load()
@@ -956,13 +957,13 @@ def main(argv=None):
             return chain_point(mode, snr, args.columns, sectors, tables, args.bank, args.freq[0], fixed_side, (), args.jobs)
         return point
 
-    if not swapped:
+    if not swapped and not args.chain_only:
         exact, interpolated, bits = interpolation_floor(tables, args.bank)
         print(f"dual-reader without noise: {exact} errors in {bits} bits at the column centres, "
               f"{interpolated} after the Farrow interpolator from 1.2 samples per column")
 
     losses = []
-    if not swapped:
+    if not swapped and not args.chain_only:
         losses += loss_curve("column-synchronous samples, equalizer and detector", args.snr, synchronous, [args.target])
     label = "whole chain from ADC samples" + (f", float {', '.join(swapped)} on the fixed side" if swapped else "")
     names = {MODE_CONV: "conventional", MODE_SRTR: "SRTR", MODE_DUAL: "dual-reader"}
