@@ -164,6 +164,43 @@ as well. The column-synchronous comparisons (``make fxloss`` and the
 model's detector tests) keep tables designed on centred samples, written
 beside the bank tables as ``centred_sets``.
 
+The whole chain from ADC samples at +0.1% now gives these bit error rates
+(bit-exact model, float in parentheses). The dual-reader row is ``make
+fxloss`` (four 16,384-column sectors per point). The other two come from
+``python3 dv/model/srdc_float.py --chain-only --mode M --curve-modes
+--chain-sectors 1 --chain-snr 24 30 36``, one sector per point, and a
+fresh sector that learns the offset from zero can lose lock (marked
+"lost"), so the 30 dB figures of ``--clean`` are given as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - 24 dB
+     - 30 dB
+     - 36 dB
+     - 30 dB, ``--clean``, sectors in lock
+   * - Dual-reader
+     - 2.75e-3 (2.68e-3)
+     - about 1.4e-3 (28 and 32 dB: 1.60e-3, 1.26e-3)
+     - 8.93e-4 (9.16e-4)
+     - 1.03e-3
+   * - SRTR
+     - 3.20e-2 (3.25e-2)
+     - 1.64e-2 (float lost)
+     - 1.19e-2 (1.09e-2)
+     - 1.46e-2
+   * - Conventional
+     - 3.52e-2 (3.49e-2)
+     - fixed lost (4.44e-2)
+     - 3.24e-2 (3.83e-2)
+     - 1.81e-2
+
+The dual-reader chain reaches 1e-3 near 34.7 dB and then levels off near
+9e-4, so the fixed-point loss of 0.3 dB at most is met only on the flat end
+of the curve (see the test plan). Conventional and SRTR mode stay above 1%,
+limited by the neighbouring tracks that their detectors treat as noise.
+
 The testbench writes ``bl_shift`` 0 as well as ``gain_shift`` 0, so neither
 ingress loop moves on clean data. The asperity's decaying baseline is then
 not followed by the loop, and the asperity tests measure relock with that
