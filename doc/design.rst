@@ -182,7 +182,7 @@ fresh sector that learns the offset from zero can lose lock (marked
      - 30 dB, ``--clean``, sectors in lock
    * - Dual-reader
      - 2.75e-3 (2.68e-3)
-     - about 1.4e-3 (28 and 32 dB: 1.60e-3, 1.26e-3)
+     - not run (28 dB 1.60e-3 (1.42e-3), 32 dB 1.26e-3 (1.24e-3))
      - 8.93e-4 (9.16e-4)
      - 1.03e-3
    * - SRTR
