@@ -1207,7 +1207,7 @@ mark and unity gain.
    * - ``FE_GAINS`` 0x010C
      - 3:0
      - ``acq_kp_shift``
-     - 7
+     - 6
    * -
      - 7:4
      - ``acq_ki_shift``
@@ -1687,9 +1687,12 @@ SRTR mode, in SRTR mode on every recovered sample (even and odd):
 
 In conventional mode, once acquisition is over (error clocks ``m`` with
 ``m - qv >= acq_len``), a term counts only when both of its samples are
-strong, ``|y0[k]| >= 24`` and ``|y0[k-1]| >= 24``, and is zero otherwise.
-The decisions on weaker samples are often wrong, and dropping their terms
-cuts the detector noise per unit of phase error by about 40%.
+strong, ``|y0[k]| >= 16`` and ``|y0[k-1]| >= 16``, and is zero otherwise.
+The decisions on weaker samples are often wrong. On the plant with the AFE
+filter, dropping their terms raises the detector slope per unit of noise to
+about 1.3 times what all terms give. A level of 24 would drop so many
+strong terms that the slope halves and the ratio falls below that of all
+terms.
 
 In dual-reader mode it uses both readers, and each decision takes a quarter
 of the other reader's sample away first:
@@ -1717,10 +1720,11 @@ not frozen, and ``E' = 0`` otherwise, the loop at clock ``q`` is
 
    t    = (q - 12) - qv
    acq  = t < acq_len
-   hold = t < floor(acq_len / 2)
+   hold = t < acq_len if the run is wide, t < floor(acq_len / 2) otherwise
    g    = 0 if t < 8 * acq_len, 1 if t < 32 * acq_len, 2 otherwise
-   kp   = acq_kp_shift if acq else min(15, trk_kp_shift + g)
-   ki   = acq_ki_shift if acq else min(15, trk_ki_shift + 2 * g)
+   w    = 1 if the run is wide and t < 4 * acq_len, 0 otherwise
+   kp   = acq_kp_shift if acq else max(0, min(15, trk_kp_shift + g) - w)
+   ki   = acq_ki_shift if acq else max(0, min(15, trk_ki_shift + 2 * g) - 2 * w)
    T(q) = clamp(nco_step + floor(I / 256) + floor(E' * 2^14 / 2^kp),
                 2^22, 2^24 - 1)
    I    = I if hold else clamp(I + floor(E' * 2^16 / 2^ki), -2^29, 2^29 - 1)
@@ -1732,19 +1736,32 @@ the update of clock ``q``, except in the first 12 clocks of the run
 of errors from the run start, and then the tracking gains take over. They
 narrow in two gears, at 8 and 32 times ``acq_len``, each of which halves the
 proportional gain and quarters the integral gain, so the damping stays the
-same while the jitter drops. During the first half of acquisition the
-integrator holds, so the loop pulls in the phase before it learns the
-frequency. Without that hold, the initial phase
-error of up to two bits is integrated into a frequency error that the
-tracking gains remove only slowly. The lower clamp of ``T`` bounds the phase
+same while the jitter drops. A wide run starts tracking one gear wider
+(``w``) and drops to the programmed shifts at 4 times ``acq_len``. A run is
+wide unless it takes a learned integrator over (see "Frequency carried
+between sectors" and "Loop slips"), so every run that starts at a rise of
+the read gate, after reset or after ``flush_i`` is wide. During the first
+half of acquisition the integrator holds, so the loop pulls in the phase
+before it learns the frequency. Without that hold, the initial phase error
+of up to two bits is integrated into a frequency error that the tracking
+gains remove only slowly. A wide run holds through all of acquisition,
+because a run that starts near half a bit, where the detector has no slope,
+can take the whole preamble to pull in. In a lock study sector that started
+0.54 bits off, the integrator learned 0.07% of the wrong sign in the second
+half of acquisition, and the loop never pulled in again. The lower clamp of ``T`` bounds the phase
 correction in every clock, so no clock needs a fifth instant, also in SRTR
 mode at 1.15 G columns per second, where the headroom is only 0.17 of a sample
 per clock.
 
 The detector gain on the 2T preamble is about ten times its gain on random
 data, so the acquisition shifts are chosen for the preamble and the
-tracking shifts for data. The reset values are ``kp`` 7 and ``ki`` 7 in
+tracking shifts for data. The reset values are ``kp`` 6 and ``ki`` 7 in
 acquisition, ``kp`` 6 and ``ki`` 7 in tracking and 96 clocks of acquisition.
+Behind the AFE filter and at ADC gain 38 the preamble's detector slope is
+lower than it was on the unfiltered plant, and with ``kp`` 7 a start near
+half a bit had not pulled in by the sync mark in some sectors. One
+dual-reader sector missed its mark, and one conventional sector reached the
+mark so late that it slipped a bit while its integrator learned the offset.
 
 Frequency carried between sectors
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1790,13 +1807,19 @@ We carry the frequency because the preamble is too short to learn it. A
 sector that starts 82 samples into a 256-column preamble has about 56 clocks
 of preamble, and with the 12-clock loop delay the phase pull-in uses most of
 them, so the integrator learns the offset on data. In conventional mode the
-detector on data is weak: with the strong-sample rule its slope is about 36
-per sample of phase error and clock, against a noise of 36 per clock. The
-tracking loop then pulls a 0.1% offset in only slowly, and in some sectors
-the phase runs past half a sample first. A sector that takes the learned
-frequency over starts with the drift already cancelled. The first sector of
-a read still learns the offset from zero, so a long conventional sector at
-the start of a read can still lose lock at 0.1% offset.
+detector on data is weak: with the strong-sample rule its slope is about 46
+per sample of phase error and clock, against a noise of 34 per clock. A
+sector that takes the learned frequency over starts with the drift already
+cancelled. The first sector of a read learns the offset from zero, and that
+is what the wide gear is for. With the programmed tracking shifts a 0.1%
+offset drifts the phase by 0.004 samples per clock, and in some sectors it
+runs past half a sample before the integrator has learned the offset, after
+which the loop slips for good. The wide gear doubles the natural frequency
+of the loop at the same damping for the first 4 times ``acq_len`` clocks,
+which roughly halves that peak, and then steps back to the programmed
+shifts one gear at a time. Stepping from the wide gear straight into the
+first narrow gear left the integrator's noise for the narrow loop to pull
+in, and one sector in 16 slipped there.
 
 Sync-mark search
 ~~~~~~~~~~~~~~~~

@@ -3,7 +3,8 @@
 // reader 0 alone or, in dual-reader mode, from both readers with decisions
 // that take out a share of the other reader's track. A second-order loop turns
 // the error into the NCO step, acquisition gains first and tracking gains
-// after acq_len clocks, and the step is clamped to at least one sample so no
+// after acq_len clocks (one gear wider at first in a run that has no learned
+// frequency), and the step is clamped to at least one sample so no
 // clock needs a fifth instant. The error of clock m sets the step of clock
 // m + 12. The integrator carries over to the next sector of a read once the
 // run has reached its first narrow gear. A loop slip is counted when the
@@ -41,6 +42,7 @@ module srdc_timing_loop
   localparam int unsigned RunW = 21;
   localparam int unsigned Gear1Shift = 3;
   localparam int unsigned Gear2Shift = 5;
+  localparam int unsigned WideShift = 2;
   localparam int unsigned SumW = PosW + 1;
   localparam logic signed [SumW-1:0] StepMin = SumW'(1) <<< PhaseFrac;
   localparam logic signed [SumW-1:0] StepMax = (SumW'(1) <<< PhaseW) - 1;
@@ -49,7 +51,9 @@ module srdc_timing_loop
 
   // Detector terms
   localparam int unsigned CrossW = SampleW + 3;
-  localparam sample_t WeakLevel = sample_t'(AgcLevel / 2);
+  // A third of the slicer level. Behind the AFE filter this gives the conventional detector the
+  // most slope per unit of noise, about 1.4 times what half the slicer level gives.
+  localparam sample_t WeakLevel = sample_t'(AgcLevel / 3);
 
   sample_t y_prev_q, y1_prev_q;
   logic signed [TermW-1:0] term_d[SamplesPerClk];
@@ -142,7 +146,8 @@ module srdc_timing_loop
 
   logic signed [ErrW-1:0] err_sum, err_use;
   logic [RunW-1:0] run_clk_q, run_idx, run_inc, idx_next;
-  logic acq_next, hold_next, gear1_next, gear2_next;
+  logic acq_next, hold_next, gear1_next, gear2_next, wide_run, wide_next;
+  logic wide_run_q, carry_learned_q;
   logic acquiring_q, phase_only_q, gear1_q;
   logic [3:0] kp_next, ki_next, kp_shift_q, ki_shift_q, trk_kp, trk_ki;
   logic signed [SumW-1:0] prop_term;
@@ -174,11 +179,28 @@ module srdc_timing_loop
   // in between is dropped at the run start.
   assign idx_next = (flush_i || run_start_i) ? '0 : live_q ? run_inc : run_clk_q;
   assign acq_next = idx_next < RunW'(cfg_i.acq_len);
-  assign hold_next = idx_next < RunW'(cfg_i.acq_len >> 1);
+  assign hold_next = idx_next < (wide_run ? RunW'(cfg_i.acq_len) : RunW'(cfg_i.acq_len >> 1));
 
   // Tracking gears, narrower at 8 and 32 times the acquisition length
   assign gear1_next = idx_next >= (RunW'(cfg_i.acq_len) << Gear1Shift);
   assign gear2_next = idx_next >= (RunW'(cfg_i.acq_len) << Gear2Shift);
+
+  // A run that starts without a learned frequency holds its integrator through all of
+  // acquisition, because a start near half a bit can take the whole preamble to pull in. It then
+  // tracks one gear wider up to 4 times the acquisition length, so its integrator learns the
+  // offset before the phase drifts off.
+  assign wide_run = run_start_i ? (fresh_i || !carry_learned_q) : wide_run_q;
+  assign wide_next = wide_run && (idx_next < (RunW'(cfg_i.acq_len) << WideShift));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wide_run_q <= 1'b1;
+    end else if (flush_i) begin
+      wide_run_q <= 1'b1;
+    end else begin
+      wide_run_q <= wide_run;
+    end
+  end
 
   always_comb begin
     logic [4:0] kp_sum, ki_sum;
@@ -186,6 +208,12 @@ module srdc_timing_loop
     ki_sum = 5'(cfg_i.trk_ki_shift) + (5'(gear1_next) << 1) + (5'(gear2_next) << 1);
     trk_kp = kp_sum[4] ? 4'd15 : kp_sum[3:0];
     trk_ki = ki_sum[4] ? 4'd15 : ki_sum[3:0];
+
+    // The wide gear ends before the first narrow one, so it starts from the programmed shifts
+    if (wide_next) begin
+      trk_kp = (cfg_i.trk_kp_shift == '0) ? '0 : cfg_i.trk_kp_shift - 4'd1;
+      trk_ki = (cfg_i.trk_ki_shift < 4'd2) ? '0 : cfg_i.trk_ki_shift - 4'd2;
+    end
   end
 
   assign kp_next = acq_next ? cfg_i.acq_kp_shift : trk_kp;
@@ -221,7 +249,7 @@ module srdc_timing_loop
 
   logic signed [  SumW-1:0] prop_q;
   logic signed [IntegW+1:0] integ_step_q;
-  logic first_loop_q, slip_count_q, slip_acq_q, carried_q, carried, carry_learned_q;
+  logic first_loop_q, slip_count_q, slip_acq_q, carried_q, carried;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -412,5 +440,6 @@ module srdc_timing_loop
   `SRDC_ASSERT(StepInRange, step_o[1] >= (PosW'(1) << PhaseFrac), clk_i, rst_ni)
   `SRDC_ASSERT(FirstIsLive, run_start_i |-> run_i, clk_i, rst_ni)
   `SRDC_ASSERT(SlipOnCarriedRun, slip_d |-> carried_q, clk_i, rst_ni)
+  `SRDC_ASSERT(WideBeforeGears, wide_next |-> !gear1_next, clk_i, rst_ni)
 
 endmodule

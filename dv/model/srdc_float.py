@@ -550,10 +550,11 @@ def float_frontend(afe, cfg, mode, length, fixed=()):
         late = q - model.LOOP_DELAY
         err = errors[late] if late >= 0 and not frozen_at[late] else 0
         acq = late < cfg["acq_len"]
-        hold = late < cfg["acq_len"] // 2
+        hold = late < cfg["acq_len"]
         gear = 0 if late < 8 * cfg["acq_len"] else 1 if late < 32 * cfg["acq_len"] else 2
-        kp = cfg["acq_kp_shift"] if acq else min(15, cfg["trk_kp_shift"] + gear)
-        ki = cfg["acq_ki_shift"] if acq else min(15, cfg["trk_ki_shift"] + 2 * gear)
+        wide = int(late < model.WIDE_GEAR_END * cfg["acq_len"])
+        kp = cfg["acq_kp_shift"] if acq else max(0, min(15, cfg["trk_kp_shift"] + gear) - wide)
+        ki = cfg["acq_ki_shift"] if acq else max(0, min(15, cfg["trk_ki_shift"] + 2 * gear) - 2 * wide)
         if exact_loop:
             step = cfg["nco_step"] + (integ >> 8) + ((err << 14) >> kp)
             step = min(model.PHASE_WRAP - 1, max(model.PHASE_ONE, step))

@@ -466,7 +466,7 @@ FE_RESET = {
     "ta_shift": 4,
     "guard": 16,
     "nco_step": 0x400000,
-    "acq_kp_shift": 7,
+    "acq_kp_shift": 6,
     "acq_ki_shift": 7,
     "trk_kp_shift": 6,
     "trk_ki_shift": 7,
@@ -483,7 +483,9 @@ FE_RESET = {
 }
 
 SLICE_LEVEL = 48
-STRONG_LEVEL = 24
+STRONG_LEVEL = 16
+# A run without a learned frequency tracks one gear wider up to this many times acq_len
+WIDE_GEAR_END = 4
 INGRESS_DELAY = 7
 LOOP_DELAY = 12
 # Farrow rows of mu, mu^2 and mu^3 over z[m-1] .. z[m+2], in 1/64 of a
@@ -796,14 +798,15 @@ def carry_integ(fe, next_run):
     return fe["integ0"], fe["carried"]
 
 
-def frontend_sector(afe, cfg, mode, length, qv=0, qa=None, integ0=0, carried=False):
+def frontend_sector(afe, cfg, mode, length, qv=0, qa=None, integ0=0, carried=False, settled=False):
     """Timing recovery, sync search and column assembly of one sector.
 
     afe holds the sector's samples of both readers from sector clock 0,
     [2, clocks, 4], with enough clocks to cover the sector's extent. qa is
     the sector clock of an abort, if any, and integ0 the loop integrator at
     the run start. Slips are counted only with carried set, for a run that
-    took the integrator of a run with the same nco_step over.
+    took the integrator of a run with the same nco_step over. settled marks
+    a run that took a learned integrator over, which skips the wide gear.
     Returns the lane columns -8 .. L-1 (L counts the complete columns),
     their erasure flags, the status, the extent end qe, every
     recovered instant as (n, mu), per sector clock the NCO step and the
@@ -863,10 +866,12 @@ def frontend_sector(afe, cfg, mode, length, qv=0, qa=None, integ0=0, carried=Fal
         err = errors[late] if late >= qv and not frozen_t[late] else 0
         since = late - qv
         acq = since < cfg["acq_len"]
-        hold = since < cfg["acq_len"] // 2
+        # A run without a learned frequency holds its integrator through all of acquisition
+        hold = since < (cfg["acq_len"] // 2 if settled else cfg["acq_len"])
         gear = 0 if since < 8 * cfg["acq_len"] else 1 if since < 32 * cfg["acq_len"] else 2
-        kp = cfg["acq_kp_shift"] if acq else min(15, cfg["trk_kp_shift"] + gear)
-        ki = cfg["acq_ki_shift"] if acq else min(15, cfg["trk_ki_shift"] + 2 * gear)
+        wide = int(not settled and since < WIDE_GEAR_END * cfg["acq_len"])
+        kp = cfg["acq_kp_shift"] if acq else max(0, min(15, cfg["trk_kp_shift"] + gear) - wide)
+        ki = cfg["acq_ki_shift"] if acq else max(0, min(15, cfg["trk_ki_shift"] + 2 * gear) - 2 * wide)
         # The NCO runs at nco_step alone until the first error arrives, also with a carried integrator
         prop = (err << 14) >> kp
         step = cfg["nco_step"] + ((integ >> 8) if late >= qv else 0) + prop
@@ -1197,7 +1202,7 @@ def run_frontend(afe, sector, qa=None):
         chunk = afe[:, start : start + clocks]
         try:
             fe = frontend_sector(chunk, sector["cfg"], desc["mode"], desc["length"], sector["qv"], qa, sector["integ0"],
-                                 sector["carried"])
+                                 sector["carried"], sector["settled"])
         except ValueError:
             if start + clocks >= afe.shape[1]:
                 raise
@@ -1244,6 +1249,7 @@ def sequence(afe, gate, descs, writes):
         before = None if sector["fresh"] else carry["sector"]
         taken = carry_integ(before["fe"], valid - before["start"]) if before else None
         sector["integ0"] = taken[0] if taken else 0
+        sector["settled"] = bool(taken and taken[1])
         sector["carried"] = bool(taken and taken[1]) and before["cfg"]["nco_step"] == sector["cfg"]["nco_step"]
         sector["fe"] = run_frontend(afe, sector)
         sector["end"] = sector["start"] + sector["fe"]["qe"] + END_LATENCY

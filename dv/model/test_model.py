@@ -595,33 +595,38 @@ def loop_step(cfg, out, q, integ, kp):
     return min((1 << 24) - 1, max(1 << 22, step))
 
 
-@pytest.mark.parametrize("acq_len", [40, 41])
-def test_integrator_holds_for_half_the_acquisition(acq_len):
+@pytest.mark.parametrize("acq_len,settled", [(40, True), (41, True), (20, False)])
+def test_integrator_holds_for_half_the_acquisition(acq_len, settled):
+    # A run without a learned frequency holds through all of acquisition
     rng = np.random.default_rng(11)
     x0 = rng.integers(-60, 61, 4 * 70)
     cfg = quiet_cfg(acq_len=acq_len, acq_kp_shift=8, acq_ki_shift=6, trk_kp_shift=10, trk_ki_shift=9, nco_step=0x4CCCCD, preamble_len=0, sync_win_start=64, sync_win_len=16)
-    out = model.frontend_sector(afe_from_samples(x0), cfg, 0, 200)
-    hold = acq_len // 2
+    out = model.frontend_sector(afe_from_samples(x0), cfg, 0, 200, settled=settled)
+    hold = acq_len // 2 if settled else acq_len
     assert hold == 20
+
+    # The wide run tracks with the shifts one gear wider from error clock 20 on
+    def shifts(since):
+        return (8, 6) if since < acq_len else (10, 9) if settled else (9, 7)
 
     # Only the proportional path moves the step while the integrator holds
     for q in range(model.LOOP_DELAY + hold + 1):
-        assert out["steps"][q] == loop_step(cfg, out, q, 0, 8)
+        assert out["steps"][q] == loop_step(cfg, out, q, 0, shifts(q - model.LOOP_DELAY)[0])
     assert sum(out["errors"][q] != 0 for q in range(hold)) > hold // 2
 
     # The error of clock 20 is the first one integrated
     first = out["errors"][hold]
     assert first != 0 and not out["frozen"][hold]
-    integ = (first << 16) >> 6
+    integ = (first << 16) >> shifts(hold)[1]
     q = model.LOOP_DELAY + hold + 1
-    assert out["steps"][q] == loop_step(cfg, out, q, integ, 8)
+    assert out["steps"][q] == loop_step(cfg, out, q, integ, shifts(hold + 1)[0])
 
 
 def test_integrator_runs_from_the_start_when_acquisition_is_one_clock():
     rng = np.random.default_rng(14)
     x0 = rng.integers(-60, 61, 4 * 70)
     cfg = quiet_cfg(acq_len=1, acq_kp_shift=8, acq_ki_shift=6, trk_kp_shift=10, trk_ki_shift=9, nco_step=0x4CCCCD, preamble_len=0, sync_win_start=64, sync_win_len=16)
-    out = model.frontend_sector(afe_from_samples(x0), cfg, 0, 200)
+    out = model.frontend_sector(afe_from_samples(x0), cfg, 0, 200, settled=True)
     q = model.LOOP_DELAY
     assert out["steps"][q] == loop_step(cfg, out, q, 0, 8)
     integ = (out["errors"][0] << 16) >> 6
@@ -629,19 +634,23 @@ def test_integrator_runs_from_the_start_when_acquisition_is_one_clock():
     assert out["steps"][q + 1] == loop_step(cfg, out, q + 1, integ, 10)
 
 
-def test_tracking_gears_narrow_the_loop():
-    # With acq_len 2 the gears change at error clocks 16 and 64
+@pytest.mark.parametrize("settled", [True, False])
+def test_tracking_gears_narrow_the_loop(settled):
+    # With acq_len 2 the gears change at error clocks 16 and 64, and a run without a learned
+    # frequency tracks one gear wider up to clock 8 and holds its integrator for both clocks
     rng = np.random.default_rng(15)
     x0 = rng.integers(-60, 61, 4 * 130)
     cfg = quiet_cfg(acq_len=2, acq_kp_shift=8, acq_ki_shift=6, trk_kp_shift=9, trk_ki_shift=8, nco_step=0x4CCCCD, preamble_len=0, sync_win_start=64, sync_win_len=16)
-    out = model.frontend_sector(afe_from_samples(x0), cfg, 0, 400)
+    out = model.frontend_sector(afe_from_samples(x0), cfg, 0, 400, settled=settled)
     assert out["qe"] > model.LOOP_DELAY + 70
     integ = 0
     for q in sorted(out["steps"]):
         since = q - model.LOOP_DELAY
         kp, ki = (8, 6) if since < 2 else (9, 8) if since < 16 else (10, 10) if since < 64 else (11, 12)
+        if not settled and 2 <= since < 8:
+            kp, ki = 8, 6
         assert out["steps"][q] == loop_step(cfg, out, q, integ, kp)
-        if since >= 1 and not out["frozen"][since]:
+        if since >= (1 if settled else 2) and not out["frozen"][since]:
             integ += (out["errors"][since] << 16) >> ki
 
 
@@ -674,11 +683,11 @@ def test_dual_detector_takes_a_quarter_of_the_other_reader():
 
 
 def test_conventional_detector_drops_weak_terms_after_acquisition():
-    y = [[30, -20, -40], [0, 0, 0]]
+    y = [[30, -12, -40], [0, 0, 0]]
     assert model.mm_error(y, 1, False, True) == 0
     assert model.mm_error(y, 2, False, True) == 0
-    y[0][1] = -24
-    assert model.mm_error(y, 1, False, True) == -24 - 30 * -1
+    y[0][1] = -16
+    assert model.mm_error(y, 1, False, True) == -16 - 30 * -1
 
     # With acq_len 3 the clocks from 3 on are gated, and the first 12 run at the nominal step
     rng = np.random.default_rng(22)
@@ -687,7 +696,7 @@ def test_conventional_detector_drops_weak_terms_after_acquisition():
     out = model.frontend_sector(afe_from_samples(x0), cfg, 0, 200)
     d = np.where(x0 >= 0, 1, -1)
     e = x0[1:] * d[:-1] - x0[:-1] * d[1:]
-    strong = (np.abs(x0[1:]) >= 24) & (np.abs(x0[:-1]) >= 24)
+    strong = (np.abs(x0[1:]) >= 16) & (np.abs(x0[:-1]) >= 16)
     for q in range(model.LOOP_DELAY):
         low = max(4 * q - 1, 0)
         terms = e[low : 4 * q + 3] * (strong[low : 4 * q + 3] if q >= 3 else 1)

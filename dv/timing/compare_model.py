@@ -72,7 +72,8 @@ def compare(run_dir):
         stop = start + (qa + 64 if qa is not None else s["end"] - start + 64)
         exp = model.frontend_sector(afe[:, start:stop, :], s["cfg"], s["mode"], s["length"],
                                     qv=s["ctx"], qa=qa, integ0=integ or 0,
-                                    carried=integ is not None and learned and same_step)
+                                    carried=integ is not None and learned and same_step,
+                                    settled=integ is not None and learned)
         integ = None
         if qa is None and n + 1 < len(sectors):
             nxt = sectors[n + 1]
