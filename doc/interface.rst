@@ -1207,7 +1207,7 @@ mark and unity gain.
    * - ``FE_GAINS`` 0x010C
      - 3:0
      - ``acq_kp_shift``
-     - 6
+     - 7
    * -
      - 7:4
      - ``acq_ki_shift``
@@ -1723,7 +1723,8 @@ not frozen, and ``E' = 0`` otherwise, the loop at clock ``q`` is
    hold = t < acq_len if the run is wide, t < floor(acq_len / 2) otherwise
    g    = 0 if t < 8 * acq_len, 1 if t < 32 * acq_len, 2 otherwise
    w    = 1 if the run is wide and t < 4 * acq_len, 0 otherwise
-   kp   = acq_kp_shift if acq else max(0, min(15, trk_kp_shift + g) - w)
+   c    = 1 in conventional mode, 0 otherwise
+   kp   = max(0, acq_kp_shift - c) if acq else max(0, min(15, trk_kp_shift + g) - w)
    ki   = acq_ki_shift if acq else max(0, min(15, trk_ki_shift + 2 * g) - 2 * w)
    T(q) = clamp(nco_step + floor(I / 256) + floor(E' * 2^14 / 2^kp),
                 2^22, 2^24 - 1)
@@ -1755,13 +1756,15 @@ per clock.
 
 The detector gain on the 2T preamble is about ten times its gain on random
 data, so the acquisition shifts are chosen for the preamble and the
-tracking shifts for data. The reset values are ``kp`` 6 and ``ki`` 7 in
+tracking shifts for data. The reset values are ``kp`` 7 and ``ki`` 7 in
 acquisition, ``kp`` 6 and ``ki`` 7 in tracking and 96 clocks of acquisition.
-Behind the AFE filter and at ADC gain 38 the preamble's detector slope is
-lower than it was on the unfiltered plant, and with ``kp`` 7 a start near
-half a bit had not pulled in by the sync mark in some sectors. One
-dual-reader sector missed its mark, and one conventional sector reached the
-mark so late that it slipped a bit while its integrator learned the offset.
+In conventional mode the detector sees one reader and has about half the
+slope of the dual-reader detector, so it acquires with the proportional
+shift one smaller (``c``). With the programmed shift a conventional sector
+that started near half a bit could still be pulling in at the sync mark
+and then slipped a bit while its integrator learned the offset, and the
+same shift in dual-reader mode doubled the phase jitter left at the end of
+acquisition.
 
 Frequency carried between sectors
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -126,7 +126,7 @@ package srdc_regs_pkg;
       ta_shift: 4'd4,
       guard: 8'd16,
       nco_step: 24'h40_0000,
-      acq_kp_shift: 4'd6,
+      acq_kp_shift: 4'd7,
       acq_ki_shift: 4'd7,
       trk_kp_shift: 4'd6,
       trk_ki_shift: 4'd7,

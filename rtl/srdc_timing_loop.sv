@@ -216,7 +216,13 @@ module srdc_timing_loop
     end
   end
 
-  assign kp_next = acq_next ? cfg_i.acq_kp_shift : trk_kp;
+  // The conventional detector, on one reader, has about half the slope of the dual-reader one, so
+  // it acquires with twice the proportional gain
+  logic [3:0] acq_kp;
+
+  assign acq_kp  = (conv_i && cfg_i.acq_kp_shift != '0) ? cfg_i.acq_kp_shift - 4'd1 :
+                   cfg_i.acq_kp_shift;
+  assign kp_next = acq_next ? acq_kp : trk_kp;
   assign ki_next = acq_next ? cfg_i.acq_ki_shift : trk_ki;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -466,7 +466,7 @@ FE_RESET = {
     "ta_shift": 4,
     "guard": 16,
     "nco_step": 0x400000,
-    "acq_kp_shift": 6,
+    "acq_kp_shift": 7,
     "acq_ki_shift": 7,
     "trk_kp_shift": 6,
     "trk_ki_shift": 7,
@@ -870,7 +870,9 @@ def frontend_sector(afe, cfg, mode, length, qv=0, qa=None, integ0=0, carried=Fal
         hold = since < (cfg["acq_len"] // 2 if settled else cfg["acq_len"])
         gear = 0 if since < 8 * cfg["acq_len"] else 1 if since < 32 * cfg["acq_len"] else 2
         wide = int(not settled and since < WIDE_GEAR_END * cfg["acq_len"])
-        kp = cfg["acq_kp_shift"] if acq else max(0, min(15, cfg["trk_kp_shift"] + gear) - wide)
+        # The conventional detector, on one reader, has about half the slope of the dual-reader one
+        conv = int(mode == MODE_CONV)
+        kp = max(0, cfg["acq_kp_shift"] - conv) if acq else max(0, min(15, cfg["trk_kp_shift"] + gear) - wide)
         ki = cfg["acq_ki_shift"] if acq else max(0, min(15, cfg["trk_ki_shift"] + 2 * gear) - 2 * wide)
         # The NCO runs at nco_step alone until the first error arrives, also with a carried integrator
         prop = (err << 14) >> kp

@@ -605,9 +605,10 @@ def test_integrator_holds_for_half_the_acquisition(acq_len, settled):
     hold = acq_len // 2 if settled else acq_len
     assert hold == 20
 
-    # The wide run tracks with the shifts one gear wider from error clock 20 on
+    # Conventional mode acquires with the proportional shift one smaller, and the wide run tracks
+    # with the shifts one gear wider from error clock 20 on
     def shifts(since):
-        return (8, 6) if since < acq_len else (10, 9) if settled else (9, 7)
+        return (7, 6) if since < acq_len else (10, 9) if settled else (9, 7)
 
     # Only the proportional path moves the step while the integrator holds
     for q in range(model.LOOP_DELAY + hold + 1):
@@ -628,10 +629,22 @@ def test_integrator_runs_from_the_start_when_acquisition_is_one_clock():
     cfg = quiet_cfg(acq_len=1, acq_kp_shift=8, acq_ki_shift=6, trk_kp_shift=10, trk_ki_shift=9, nco_step=0x4CCCCD, preamble_len=0, sync_win_start=64, sync_win_len=16)
     out = model.frontend_sector(afe_from_samples(x0), cfg, 0, 200, settled=True)
     q = model.LOOP_DELAY
-    assert out["steps"][q] == loop_step(cfg, out, q, 0, 8)
+    assert out["steps"][q] == loop_step(cfg, out, q, 0, 7)
     integ = (out["errors"][0] << 16) >> 6
     assert integ != 0
     assert out["steps"][q + 1] == loop_step(cfg, out, q + 1, integ, 10)
+
+
+@pytest.mark.parametrize("mode,kp", [(0, 7), (2, 8)])
+def test_conventional_mode_acquires_one_shift_wider(mode, kp):
+    rng = np.random.default_rng(14)
+    x0 = rng.integers(-60, 61, 4 * 70)
+    x1 = rng.integers(-60, 61, 4 * 70)
+    cfg = quiet_cfg(acq_len=40, acq_kp_shift=8, acq_ki_shift=6, trk_kp_shift=10, trk_ki_shift=9, nco_step=0x4CCCCD, preamble_len=0, sync_win_start=64, sync_win_len=16)
+    out = model.frontend_sector(afe_from_samples(x0, x1), cfg, mode, 200, settled=True)
+    for q in range(model.LOOP_DELAY, model.LOOP_DELAY + 10):
+        assert out["steps"][q] == loop_step(cfg, out, q, 0, kp)
+    assert any(out["errors"][q] for q in range(10))
 
 
 @pytest.mark.parametrize("settled", [True, False])
@@ -646,7 +659,7 @@ def test_tracking_gears_narrow_the_loop(settled):
     integ = 0
     for q in sorted(out["steps"]):
         since = q - model.LOOP_DELAY
-        kp, ki = (8, 6) if since < 2 else (9, 8) if since < 16 else (10, 10) if since < 64 else (11, 12)
+        kp, ki = (7, 6) if since < 2 else (9, 8) if since < 16 else (10, 10) if since < 64 else (11, 12)
         if not settled and 2 <= since < 8:
             kp, ki = 8, 6
         assert out["steps"][q] == loop_step(cfg, out, q, integ, kp)
