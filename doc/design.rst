@@ -224,6 +224,103 @@ sectors of 1,100 columns, one sector that took such an integrator over had
 48 bit errors in 2,200 bits instead of 32. A short run therefore passes on the value it started
 from, so the estimate of the last long run travels through it unchanged.
 
+The first sector of a read has no learned frequency, so its loop learns the
+offset on data. Three changes make that hold on the plant with the AFE filter.
+The conventional detector now drops terms with a sample below 16 instead of
+24. Behind the filter and at ADC gain 38 the level of 24 dropped so many
+useful terms that the slope halved, and the slope per unit of noise fell
+below that of the plain detector. We measured the S-curve with the loop
+open at 0.4% offset, on one 32,768-column conventional sector at 30 dB:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Strong level
+     - Slope per bit and clock
+     - Noise per clock
+     - Ratio
+   * - none
+     - 68
+     - 53
+     - 1.29
+   * - 12
+     - 60
+     - 38
+     - 1.58
+   * - 16
+     - 56
+     - 34
+     - 1.65
+   * - 20
+     - 43
+     - 30
+     - 1.47
+   * - 24
+     - 29
+     - 25
+     - 1.16
+
+A run that starts a read also holds its integrator through all of
+acquisition and then tracks one gear wider up to 4 times ``acq_len``. The
+wide gear doubles the loop's natural frequency at the same damping, so the
+phase excursion while the integrator learns a 0.1% offset roughly halves.
+It ends at 4 rather than 8 times ``acq_len`` so that the gears stay one step
+apart. Going from the wide gear straight into the first narrow gear left
+the integrator's noise to a loop four times slower, and one conventional
+sector in 16 slipped there. The full hold is for starts near half a bit,
+where the detector has no slope and the pull-in can take the whole
+preamble. One such sector learned 0.07% of the wrong sign in the second half
+of acquisition and never pulled in. The later runs of a read keep the
+programmed gains, also when they take over the zero integrator of a short
+first run. We first widened those as well, and in ``short_sectors`` seed 6,
+where every run of the read is 1,100 columns long and none reaches the
+first narrow gear, a dual-reader sector then went over its bit-error limit
+(14 errors in 2,200 bits).
+
+In conventional mode the loop also acquires with the proportional shift one
+smaller than programmed, because the conventional detector, on one reader,
+has about half the slope of the dual-reader one (56 against 101 per bit and
+clock on data at 30 dB). With the programmed shift 7, ``lock_hold`` seed 31
+was still pulling in at the sync mark and slipped a bit early in the
+sector. We first lowered the reset value to 6 for every mode. That also
+held seed 31, but the dual-reader sectors then ended acquisition with
+about twice the phase jitter (0.20 against 0.085 of a bit rms over the
+first 1,024 columns of seed 54, replayed through the model), and seed 54
+went over its first-block bound, so the smaller shift is for conventional
+mode only. The wide gear and this shift are worked out one clock ahead
+with the other shifts, so the error clock does not change. The front end has
+not been synthesized again since.
+
+``python3 dv/model/lock_study.py --modes 0 2 1 --seeds 1 2 3 4 5 6 7 8``
+runs fresh 32,768-column sectors through the bit-exact front end at 30 dB,
+both signs of a 0.1% offset and eight start phases per mode, with the
+testbench's ingress setting. Bit error rates are of the detector on the
+bank entry nearest the head, in sectors that held lock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - In lock, earlier loop
+     - In lock
+     - Largest phase error (bits)
+     - Bit error rate
+   * - Conventional
+     - 8 of 16
+     - 16 of 16
+     - 0.35
+     - 1.67e-2
+   * - SRTR
+     - not run
+     - 16 of 16
+     - 0.24
+     - 1.53e-2
+   * - Dual-reader
+     - 16 of 16
+     - 16 of 16
+     - 0.27
+     - 1.12e-3
+
 The loop works out its gains one clock ahead. The run index of the next
 clock and the configuration give the acquisition and hold flags, the gear
 and both shift amounts, and the conventional-mode mask of weak terms, all

@@ -1739,9 +1739,11 @@ narrow in two gears, at 8 and 32 times ``acq_len``, each of which halves the
 proportional gain and quarters the integral gain, so the damping stays the
 same while the jitter drops. A wide run starts tracking one gear wider
 (``w``) and drops to the programmed shifts at 4 times ``acq_len``. A run is
-wide unless it takes a learned integrator over (see "Frequency carried
-between sectors" and "Loop slips"), so every run that starts at a rise of
-the read gate, after reset or after ``flush_i`` is wide. During the first
+wide when it starts a read, that is when its sector started at a rise of the
+read gate (``sec_first_i`` high) or it is the first run after reset or
+``flush_i`` (see "Frequency carried between sectors"). The later runs of a
+read are never wide, also when they start from the zero integrator of a
+short first run. During the first
 half of acquisition the integrator holds, so the loop pulls in the phase
 before it learns the frequency. Without that hold, the initial phase error
 of up to two bits is integrated into a frequency error that the tracking
@@ -1814,7 +1816,7 @@ detector on data is weak: with the strong-sample rule its slope is about 46
 per sample of phase error and clock, against a noise of 34 per clock. A
 sector that takes the learned frequency over starts with the drift already
 cancelled. The first sector of a read learns the offset from zero, and that
-is what the wide gear is for. With the programmed tracking shifts a 0.1%
+is what the wide gear and the longer hold are for. With the programmed tracking shifts a 0.1%
 offset drifts the phase by 0.004 samples per clock, and in some sectors it
 runs past half a sample before the integrator has learned the offset, after
 which the loop slips for good. The wide gear doubles the natural frequency

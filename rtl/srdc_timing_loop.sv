@@ -3,8 +3,8 @@
 // reader 0 alone or, in dual-reader mode, from both readers with decisions
 // that take out a share of the other reader's track. A second-order loop turns
 // the error into the NCO step, acquisition gains first and tracking gains
-// after acq_len clocks (one gear wider at first in a run that has no learned
-// frequency), and the step is clamped to at least one sample so no
+// after acq_len clocks (one gear wider at first in a run that starts a read),
+// and the step is clamped to at least one sample so no
 // clock needs a fifth instant. The error of clock m sets the step of clock
 // m + 12. The integrator carries over to the next sector of a read once the
 // run has reached its first narrow gear. A loop slip is counted when the
@@ -147,7 +147,7 @@ module srdc_timing_loop
   logic signed [ErrW-1:0] err_sum, err_use;
   logic [RunW-1:0] run_clk_q, run_idx, run_inc, idx_next;
   logic acq_next, hold_next, gear1_next, gear2_next, wide_run, wide_next;
-  logic wide_run_q, carry_learned_q;
+  logic wide_run_q;
   logic acquiring_q, phase_only_q, gear1_q;
   logic [3:0] kp_next, ki_next, kp_shift_q, ki_shift_q, trk_kp, trk_ki;
   logic signed [SumW-1:0] prop_term;
@@ -185,11 +185,10 @@ module srdc_timing_loop
   assign gear1_next = idx_next >= (RunW'(cfg_i.acq_len) << Gear1Shift);
   assign gear2_next = idx_next >= (RunW'(cfg_i.acq_len) << Gear2Shift);
 
-  // A run that starts without a learned frequency holds its integrator through all of
-  // acquisition, because a start near half a bit can take the whole preamble to pull in. It then
-  // tracks one gear wider up to 4 times the acquisition length, so its integrator learns the
-  // offset before the phase drifts off.
-  assign wide_run = run_start_i ? (fresh_i || !carry_learned_q) : wide_run_q;
+  // A run that starts a read holds its integrator through all of acquisition, because a start
+  // near half a bit can take the whole preamble to pull in. It then tracks one gear wider up to 4
+  // times the acquisition length, so its integrator learns the offset before the phase drifts off.
+  assign wide_run = run_start_i ? fresh_i : wide_run_q;
   assign wide_next = wide_run && (idx_next < (RunW'(cfg_i.acq_len) << WideShift));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -255,7 +254,7 @@ module srdc_timing_loop
 
   logic signed [  SumW-1:0] prop_q;
   logic signed [IntegW+1:0] integ_step_q;
-  logic first_loop_q, slip_count_q, slip_acq_q, carried_q, carried;
+  logic first_loop_q, slip_count_q, slip_acq_q, carried_q, carried, carry_learned_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -55,7 +55,7 @@ def run_sector(mode, offset, seed, length, carried, tables, gains=None, snr_db=S
     start_nm += (seed * 0.618034) % 1.0 * plant.BIT_PITCH
     afe = plant.afe_sector(islands, mode, per_column, offset, 0.0, snr_db, rng, start_nm=start_nm)
     integ0 = int(cfg["nco_step"] * offset * 256 * 0.85) if carried else 0
-    fe = model.frontend_sector(afe, cfg, mode, length, integ0=integ0, settled=carried)
+    fe = model.frontend_sector(afe, cfg, mode, length, integ0=integ0, fresh=not carried)
     if not fe["sync_found"]:
         return {"sync": False}
 

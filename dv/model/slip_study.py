@@ -45,7 +45,7 @@ def run_sector(mode, offset, seed, length, snr, carried, jump):
     start_nm += (seed * 0.618034) % 1.0 * plant.BIT_PITCH
     afe = afe_sector(islands, mode, per_column, offset, snr, rng, start_nm, jump)
     integ0 = int(cfg["nco_step"] * offset * 256) if carried else 0
-    fe = model.frontend_sector(afe, cfg, mode, length, integ0=integ0, carried=carried, settled=carried)
+    fe = model.frontend_sector(afe, cfg, mode, length, integ0=integ0, carried=carried, fresh=not carried)
     if not fe["sync_found"]:
         return None
     counted = [x for m, x in fe["excess"].items() if m - min(fe["excess"]) >= cfg["acq_len"] and m <= fe["qe"]]

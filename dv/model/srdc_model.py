@@ -484,7 +484,7 @@ FE_RESET = {
 
 SLICE_LEVEL = 48
 STRONG_LEVEL = 16
-# A run without a learned frequency tracks one gear wider up to this many times acq_len
+# A run that starts a read tracks one gear wider up to this many times acq_len
 WIDE_GEAR_END = 4
 INGRESS_DELAY = 7
 LOOP_DELAY = 12
@@ -798,15 +798,16 @@ def carry_integ(fe, next_run):
     return fe["integ0"], fe["carried"]
 
 
-def frontend_sector(afe, cfg, mode, length, qv=0, qa=None, integ0=0, carried=False, settled=False):
+def frontend_sector(afe, cfg, mode, length, qv=0, qa=None, integ0=0, carried=False, fresh=True):
     """Timing recovery, sync search and column assembly of one sector.
 
     afe holds the sector's samples of both readers from sector clock 0,
     [2, clocks, 4], with enough clocks to cover the sector's extent. qa is
     the sector clock of an abort, if any, and integ0 the loop integrator at
     the run start. Slips are counted only with carried set, for a run that
-    took the integrator of a run with the same nco_step over. settled marks
-    a run that took a learned integrator over, which skips the wide gear.
+    took the integrator of a run with the same nco_step over. fresh marks a
+    run that starts a read, which holds through acquisition and then tracks
+    in the wide gear.
     Returns the lane columns -8 .. L-1 (L counts the complete columns),
     their erasure flags, the status, the extent end qe, every
     recovered instant as (n, mu), per sector clock the NCO step and the
@@ -866,10 +867,10 @@ def frontend_sector(afe, cfg, mode, length, qv=0, qa=None, integ0=0, carried=Fal
         err = errors[late] if late >= qv and not frozen_t[late] else 0
         since = late - qv
         acq = since < cfg["acq_len"]
-        # A run without a learned frequency holds its integrator through all of acquisition
-        hold = since < (cfg["acq_len"] // 2 if settled else cfg["acq_len"])
+        # A run that starts a read holds its integrator through all of acquisition
+        hold = since < (cfg["acq_len"] if fresh else cfg["acq_len"] // 2)
         gear = 0 if since < 8 * cfg["acq_len"] else 1 if since < 32 * cfg["acq_len"] else 2
-        wide = int(not settled and since < WIDE_GEAR_END * cfg["acq_len"])
+        wide = int(fresh and since < WIDE_GEAR_END * cfg["acq_len"])
         # The conventional detector, on one reader, has about half the slope of the dual-reader one
         conv = int(mode == MODE_CONV)
         kp = max(0, cfg["acq_kp_shift"] - conv) if acq else max(0, min(15, cfg["trk_kp_shift"] + gear) - wide)
@@ -1204,7 +1205,7 @@ def run_frontend(afe, sector, qa=None):
         chunk = afe[:, start : start + clocks]
         try:
             fe = frontend_sector(chunk, sector["cfg"], desc["mode"], desc["length"], sector["qv"], qa, sector["integ0"],
-                                 sector["carried"], sector["settled"])
+                                 sector["carried"], sector["fresh_run"])
         except ValueError:
             if start + clocks >= afe.shape[1]:
                 raise
@@ -1251,7 +1252,7 @@ def sequence(afe, gate, descs, writes):
         before = None if sector["fresh"] else carry["sector"]
         taken = carry_integ(before["fe"], valid - before["start"]) if before else None
         sector["integ0"] = taken[0] if taken else 0
-        sector["settled"] = bool(taken and taken[1])
+        sector["fresh_run"] = taken is None
         sector["carried"] = bool(taken and taken[1]) and before["cfg"]["nco_step"] == sector["cfg"]["nco_step"]
         sector["fe"] = run_frontend(afe, sector)
         sector["end"] = sector["start"] + sector["fe"]["qe"] + END_LATENCY

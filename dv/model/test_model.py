@@ -595,20 +595,20 @@ def loop_step(cfg, out, q, integ, kp):
     return min((1 << 24) - 1, max(1 << 22, step))
 
 
-@pytest.mark.parametrize("acq_len,settled", [(40, True), (41, True), (20, False)])
-def test_integrator_holds_for_half_the_acquisition(acq_len, settled):
-    # A run without a learned frequency holds through all of acquisition
+@pytest.mark.parametrize("acq_len,fresh", [(40, False), (41, False), (20, True)])
+def test_integrator_holds_for_half_the_acquisition(acq_len, fresh):
+    # A run that starts a read holds through all of acquisition
     rng = np.random.default_rng(11)
     x0 = rng.integers(-60, 61, 4 * 70)
     cfg = quiet_cfg(acq_len=acq_len, acq_kp_shift=8, acq_ki_shift=6, trk_kp_shift=10, trk_ki_shift=9, nco_step=0x4CCCCD, preamble_len=0, sync_win_start=64, sync_win_len=16)
-    out = model.frontend_sector(afe_from_samples(x0), cfg, 0, 200, settled=settled)
-    hold = acq_len // 2 if settled else acq_len
+    out = model.frontend_sector(afe_from_samples(x0), cfg, 0, 200, fresh=fresh)
+    hold = acq_len if fresh else acq_len // 2
     assert hold == 20
 
     # Conventional mode acquires with the proportional shift one smaller, and the wide run tracks
     # with the shifts one gear wider from error clock 20 on
     def shifts(since):
-        return (7, 6) if since < acq_len else (10, 9) if settled else (9, 7)
+        return (7, 6) if since < acq_len else (9, 7) if fresh else (10, 9)
 
     # Only the proportional path moves the step while the integrator holds
     for q in range(model.LOOP_DELAY + hold + 1):
@@ -627,7 +627,7 @@ def test_integrator_runs_from_the_start_when_acquisition_is_one_clock():
     rng = np.random.default_rng(14)
     x0 = rng.integers(-60, 61, 4 * 70)
     cfg = quiet_cfg(acq_len=1, acq_kp_shift=8, acq_ki_shift=6, trk_kp_shift=10, trk_ki_shift=9, nco_step=0x4CCCCD, preamble_len=0, sync_win_start=64, sync_win_len=16)
-    out = model.frontend_sector(afe_from_samples(x0), cfg, 0, 200, settled=True)
+    out = model.frontend_sector(afe_from_samples(x0), cfg, 0, 200, fresh=False)
     q = model.LOOP_DELAY
     assert out["steps"][q] == loop_step(cfg, out, q, 0, 7)
     integ = (out["errors"][0] << 16) >> 6
@@ -641,29 +641,29 @@ def test_conventional_mode_acquires_one_shift_wider(mode, kp):
     x0 = rng.integers(-60, 61, 4 * 70)
     x1 = rng.integers(-60, 61, 4 * 70)
     cfg = quiet_cfg(acq_len=40, acq_kp_shift=8, acq_ki_shift=6, trk_kp_shift=10, trk_ki_shift=9, nco_step=0x4CCCCD, preamble_len=0, sync_win_start=64, sync_win_len=16)
-    out = model.frontend_sector(afe_from_samples(x0, x1), cfg, mode, 200, settled=True)
+    out = model.frontend_sector(afe_from_samples(x0, x1), cfg, mode, 200, fresh=False)
     for q in range(model.LOOP_DELAY, model.LOOP_DELAY + 10):
         assert out["steps"][q] == loop_step(cfg, out, q, 0, kp)
     assert any(out["errors"][q] for q in range(10))
 
 
-@pytest.mark.parametrize("settled", [True, False])
-def test_tracking_gears_narrow_the_loop(settled):
-    # With acq_len 2 the gears change at error clocks 16 and 64, and a run without a learned
-    # frequency tracks one gear wider up to clock 8 and holds its integrator for both clocks
+@pytest.mark.parametrize("fresh", [False, True])
+def test_tracking_gears_narrow_the_loop(fresh):
+    # With acq_len 2 the gears change at error clocks 16 and 64, and a run that starts a read
+    # tracks one gear wider up to clock 8 and holds its integrator for both clocks
     rng = np.random.default_rng(15)
     x0 = rng.integers(-60, 61, 4 * 130)
     cfg = quiet_cfg(acq_len=2, acq_kp_shift=8, acq_ki_shift=6, trk_kp_shift=9, trk_ki_shift=8, nco_step=0x4CCCCD, preamble_len=0, sync_win_start=64, sync_win_len=16)
-    out = model.frontend_sector(afe_from_samples(x0), cfg, 0, 400, settled=settled)
+    out = model.frontend_sector(afe_from_samples(x0), cfg, 0, 400, fresh=fresh)
     assert out["qe"] > model.LOOP_DELAY + 70
     integ = 0
     for q in sorted(out["steps"]):
         since = q - model.LOOP_DELAY
         kp, ki = (7, 6) if since < 2 else (9, 8) if since < 16 else (10, 10) if since < 64 else (11, 12)
-        if not settled and 2 <= since < 8:
+        if fresh and 2 <= since < 8:
             kp, ki = 8, 6
         assert out["steps"][q] == loop_step(cfg, out, q, integ, kp)
-        if since >= (1 if settled else 2) and not out["frozen"][since]:
+        if since >= (2 if fresh else 1) and not out["frozen"][since]:
             integ += (out["errors"][since] << 16) >> ki
 
 

@@ -73,7 +73,7 @@ def compare(run_dir):
         exp = model.frontend_sector(afe[:, start:stop, :], s["cfg"], s["mode"], s["length"],
                                     qv=s["ctx"], qa=qa, integ0=integ or 0,
                                     carried=integ is not None and learned and same_step,
-                                    settled=integ is not None and learned)
+                                    fresh=integ is None)
         integ = None
         if qa is None and n + 1 < len(sectors):
             nxt = sectors[n + 1]
