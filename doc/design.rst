@@ -164,42 +164,51 @@ as well. The column-synchronous comparisons (``make fxloss`` and the
 model's detector tests) keep tables designed on centred samples, written
 beside the bank tables as ``centred_sets``.
 
-The whole chain from ADC samples at +0.1% now gives these bit error rates
-(bit-exact model, float in parentheses). The dual-reader row is ``make
-fxloss`` (four 16,384-column sectors per point). The other two come from
-``python3 dv/model/srdc_float.py --chain-only --mode M --curve-modes
---chain-sectors 1 --chain-snr 24 30 36``, one sector per point, and a
-fresh sector that learns the offset from zero can lose lock (marked
-"lost"), so the 30 dB figures of ``--clean`` are given as well.
+The whole chain from ADC samples at +0.1% gives these bit error rates with
+the loop as it now stands (``make fxloss``, bit-exact model, float in
+parentheses). The dual-reader row has four 16,384-column sectors per point,
+the others two.
 
 .. list-table::
    :header-rows: 1
 
    * - Mode
      - 24 dB
-     - 30 dB
+     - 28 dB
+     - 32 dB
      - 36 dB
-     - 30 dB, ``--clean``, sectors in lock
+     - 40 dB
    * - Dual-reader
-     - 2.75e-3 (2.68e-3)
-     - not run (28 dB 1.60e-3 (1.42e-3), 32 dB 1.26e-3 (1.24e-3))
-     - 8.93e-4 (9.16e-4)
-     - 1.03e-3
+     - 2.82e-3 (2.82e-3)
+     - 1.76e-3 (1.61e-3)
+     - 1.14e-3 (1.16e-3)
+     - 9.46e-4 (9.23e-4)
+     - 9.08e-4 (8.77e-4)
    * - SRTR
-     - 3.20e-2 (3.25e-2)
-     - 1.64e-2 (float lost)
-     - 1.19e-2 (1.09e-2)
-     - 1.46e-2
+     - 3.25e-2 (3.29e-2)
+     - 1.94e-2 (1.92e-2)
+     - 1.61e-2 (1.60e-2)
+     - 1.28e-2 (1.14e-2)
+     - 1.21e-2 (1.21e-2)
    * - Conventional
-     - 3.52e-2 (3.49e-2)
-     - fixed lost (4.44e-2)
-     - 3.24e-2 (3.83e-2)
-     - 1.81e-2
+     - 2.41e-2 (2.43e-2)
+     - 2.01e-2 (2.03e-2)
+     - 1.83e-2 (1.71e-2)
+     - 1.72e-2 (1.65e-2)
+     - 2.42e-1 (2.42e-1)
 
-The dual-reader chain reaches 1e-3 near 34.7 dB and then levels off near
-9e-4, so the fixed-point loss of 0.3 dB at most is met only on the flat end
-of the curve (see the test plan). Conventional and SRTR mode stay above 1%,
-limited by the neighbouring tracks that their detectors treat as noise.
+The dual-reader chain reaches 1e-3 near 34.6 dB in float and 34.8 dB fixed,
+a loss of 0.24 dB, and then levels off near 9e-4. On that flat end a few
+percent more errors on the fixed side move the crossing by a dB, so the
+figure depends on the sectors drawn. With eight sectors per point
+(``--chain-only --chain-sectors 8 --curve-modes``) the same row crosses at
+36.0 dB in float and 37.1 dB fixed, a loss of 1.06 dB, with the fixed side
+3% to 7% above the float side from 28 dB up. Conventional and SRTR mode stay
+above 1%, limited by the neighbouring tracks that their detectors treat as
+noise. At 40 dB one of the two conventional sectors loses lock in both
+models. From the sync mark on, its NCO step sits 0.1% to 0.14% above
+nominal where it should sit 0.1% below, and the loop from before the
+changes described below does the same on that sector.
 
 The testbench writes ``bl_shift`` 0 as well as ``gain_shift`` 0, so neither
 ingress loop moves on clean data. The asperity's decaying baseline is then
