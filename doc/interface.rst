@@ -1743,18 +1743,17 @@ wide when it starts a read, that is when its sector started at a rise of the
 read gate (``sec_first_i`` high) or it is the first run after reset or
 ``flush_i`` (see "Frequency carried between sectors"). The later runs of a
 read are never wide, also when they start from the zero integrator of a
-short first run. During the first
-half of acquisition the integrator holds, so the loop pulls in the phase
-before it learns the frequency. Without that hold, the initial phase error
-of up to two bits is integrated into a frequency error that the tracking
-gains remove only slowly. A wide run holds through all of acquisition,
-because a run that starts near half a bit, where the detector has no slope,
-can take the whole preamble to pull in. In a lock study sector that started
-0.54 bits off, the integrator learned 0.07% of the wrong sign in the second
-half of acquisition, and the loop never pulled in again. The lower clamp of ``T`` bounds the phase
-correction in every clock, so no clock needs a fifth instant, also in SRTR
-mode at 1.15 G columns per second, where the headroom is only 0.17 of a sample
-per clock.
+short first run. During the first half of acquisition the integrator holds,
+so the loop pulls in the phase before it learns the frequency. Without that
+hold, the initial phase error of up to two bits is integrated into a
+frequency error that the tracking gains remove only slowly. A wide run holds
+through all of acquisition, because a run that starts near half a bit, where
+the detector has no slope, can take the whole preamble to pull in. In a lock
+study sector that started 0.54 bits off, the integrator learned 0.07% of the
+wrong sign in the second half of acquisition, and the loop never pulled in
+again. The lower clamp of ``T`` bounds the phase correction in every clock,
+so no clock needs a fifth instant, also in SRTR mode at 1.15 G columns per
+second, where the headroom is only 0.17 of a sample per clock.
 
 The detector gain on the 2T preamble is about ten times its gain on random
 data, so the acquisition shifts are chosen for the preamble and the
@@ -1816,15 +1815,15 @@ detector on data is weak: with the strong-sample rule its slope is about 46
 per sample of phase error and clock, against a noise of 34 per clock. A
 sector that takes the learned frequency over starts with the drift already
 cancelled. The first sector of a read learns the offset from zero, and that
-is what the wide gear and the longer hold are for. With the programmed tracking shifts a 0.1%
-offset drifts the phase by 0.004 samples per clock, and in some sectors it
-runs past half a sample before the integrator has learned the offset, after
-which the loop slips for good. The wide gear doubles the natural frequency
-of the loop at the same damping for the first 4 times ``acq_len`` clocks,
-which roughly halves that peak, and then steps back to the programmed
-shifts one gear at a time. Stepping from the wide gear straight into the
-first narrow gear left the integrator's noise for the narrow loop to pull
-in, and one sector in 16 slipped there.
+is what the wide gear and the longer hold are for. With the programmed
+tracking shifts a 0.1% offset drifts the phase by 0.004 samples per clock,
+and in some sectors it runs past half a sample before the integrator has
+learned the offset, after which the loop slips for good. The wide gear
+doubles the natural frequency of the loop at the same damping for the first
+4 times ``acq_len`` clocks, which roughly halves that peak, and then steps
+back to the programmed shifts one gear at a time. Stepping from the wide
+gear straight into the first narrow gear left the integrator's noise for the
+narrow loop to pull in, and one sector in 16 slipped there.
 
 Sync-mark search
 ~~~~~~~~~~~~~~~~
