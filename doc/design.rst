@@ -270,8 +270,8 @@ open at 0.4% offset, on one 32,768-column conventional sector at 30 dB:
      - 1.16
 
 A run that starts a read also holds its integrator through all of
-acquisition, and in conventional mode it then tracks one gear wider up to 4
-times ``acq_len``. The wide gear doubles the loop's natural frequency at the same damping, so the
+acquisition and then tracks one gear wider up to 4 times ``acq_len``. The
+wide gear doubles the loop's natural frequency at the same damping, so the
 phase excursion while the integrator learns a 0.1% offset roughly halves.
 It ends at 4 rather than 8 times ``acq_len`` so that the gears stay one step
 apart. Going from the wide gear straight into the first narrow gear left
@@ -284,13 +284,7 @@ programmed gains, also when they take over the zero integrator of a short
 first run. We first widened those as well, and in ``short_sectors`` seed 6,
 where every run of the read is 1,100 columns long and none reaches the
 first narrow gear, a dual-reader sector then went over its bit-error limit
-(14 errors in 2,200 bits). The wide gear was at first in every mode as well.
-The dual-reader first sectors of ``throughput`` seed 17 and
-``asperity_relock_all`` seed 27, which slipped with the earlier loop, hold
-within 0.28 of a bit with the full hold alone (replayed through the model),
-and the wide gear doubled the phase jitter of the 1,500-column first sector
-of ``no_desc`` seed 8 at zero offset (0.091 against 0.047 of a bit rms),
-which then went over its bit-error limit (21 errors in 3,000 bits).
+(14 errors in 2,200 bits).
 
 In conventional mode the loop also acquires with the proportional shift one
 smaller than programmed, because the conventional detector, on one reader,

@@ -1720,10 +1720,9 @@ not frozen, and ``E' = 0`` otherwise, the loop at clock ``q`` is
 
    t    = (q - 12) - qv
    acq  = t < acq_len
-   hold = t < acq_len if the run starts a read, t < floor(acq_len / 2) otherwise
+   hold = t < acq_len if the run is wide, t < floor(acq_len / 2) otherwise
    g    = 0 if t < 8 * acq_len, 1 if t < 32 * acq_len, 2 otherwise
-   w    = 1 in conventional mode if the run starts a read and t < 4 * acq_len,
-          0 otherwise
+   w    = 1 if the run is wide and t < 4 * acq_len, 0 otherwise
    c    = 1 in conventional mode, 0 otherwise
    kp   = max(0, acq_kp_shift - c) if acq else max(0, min(15, trk_kp_shift + g) - w)
    ki   = acq_ki_shift if acq else max(0, min(15, trk_ki_shift + 2 * g) - 2 * w)
@@ -1738,19 +1737,17 @@ the update of clock ``q``, except in the first 12 clocks of the run
 of errors from the run start, and then the tracking gains take over. They
 narrow in two gears, at 8 and 32 times ``acq_len``, each of which halves the
 proportional gain and quarters the integral gain, so the damping stays the
-same while the jitter drops. A run starts a read when its sector started at
-a rise of the read gate (``sec_first_i`` high) or it is the first run after
-reset or ``flush_i`` (see "Frequency carried between sectors"). The later
-runs of a read never count as starting one, also when they start from the
-zero integrator of a short first run. In conventional mode such a run starts
-tracking one gear wider (``w``) and drops to the programmed shifts at 4
-times ``acq_len``. In the other modes the wide gear is not needed to hold
-lock, and it doubled the phase jitter of a short dual-reader first sector
-at zero offset. During the first half of acquisition the integrator holds,
+same while the jitter drops. A wide run starts tracking one gear wider
+(``w``) and drops to the programmed shifts at 4 times ``acq_len``. A run is
+wide when it starts a read, that is when its sector started at a rise of the
+read gate (``sec_first_i`` high) or it is the first run after reset or
+``flush_i`` (see "Frequency carried between sectors"). The later runs of a
+read are never wide, also when they start from the zero integrator of a
+short first run. During the first half of acquisition the integrator holds,
 so the loop pulls in the phase before it learns the frequency. Without that
 hold, the initial phase error of up to two bits is integrated into a
-frequency error that the tracking gains remove only slowly. A run that starts a
-read holds through all of acquisition, because a run that starts near half a bit, where
+frequency error that the tracking gains remove only slowly. A wide run holds
+through all of acquisition, because a run that starts near half a bit, where
 the detector has no slope, can take the whole preamble to pull in. In a lock
 study sector that started 0.54 bits off, the integrator learned 0.07% of the
 wrong sign in the second half of acquisition, and the loop never pulled in

@@ -3,8 +3,8 @@
 // reader 0 alone or, in dual-reader mode, from both readers with decisions
 // that take out a share of the other reader's track. A second-order loop turns
 // the error into the NCO step, acquisition gains first and tracking gains
-// after acq_len clocks (one gear wider at first in a conventional run that
-// starts a read), and the step is clamped to at least one sample so no
+// after acq_len clocks (one gear wider at first in a run that starts a read),
+// and the step is clamped to at least one sample so no
 // clock needs a fifth instant. The error of clock m sets the step of clock
 // m + 12. The integrator carries over to the next sector of a read once the
 // run has reached its first narrow gear. A loop slip is counted when the
@@ -186,11 +186,10 @@ module srdc_timing_loop
   assign gear2_next = idx_next >= (RunW'(cfg_i.acq_len) << Gear2Shift);
 
   // A run that starts a read holds its integrator through all of acquisition, because a start
-  // near half a bit can take the whole preamble to pull in. In conventional mode, where the
-  // detector is weakest, it then tracks one gear wider up to 4 times the acquisition length, so
-  // its integrator learns the offset before the phase drifts off.
+  // near half a bit can take the whole preamble to pull in. It then tracks one gear wider up to 4
+  // times the acquisition length, so its integrator learns the offset before the phase drifts off.
   assign wide_run = run_start_i ? fresh_i : wide_run_q;
-  assign wide_next = wide_run && conv_i && (idx_next < (RunW'(cfg_i.acq_len) << WideShift));
+  assign wide_next = wide_run && (idx_next < (RunW'(cfg_i.acq_len) << WideShift));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -552,7 +552,7 @@ def float_frontend(afe, cfg, mode, length, fixed=()):
         acq = late < cfg["acq_len"]
         hold = late < cfg["acq_len"]
         gear = 0 if late < 8 * cfg["acq_len"] else 1 if late < 32 * cfg["acq_len"] else 2
-        wide = int(mode == MODE_CONV and late < model.WIDE_GEAR_END * cfg["acq_len"])
+        wide = int(late < model.WIDE_GEAR_END * cfg["acq_len"])
         conv = int(mode == MODE_CONV)
         kp = max(0, cfg["acq_kp_shift"] - conv) if acq else max(0, min(15, cfg["trk_kp_shift"] + gear) - wide)
         ki = cfg["acq_ki_shift"] if acq else max(0, min(15, cfg["trk_ki_shift"] + 2 * gear) - 2 * wide)

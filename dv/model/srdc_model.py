@@ -484,7 +484,7 @@ FE_RESET = {
 
 SLICE_LEVEL = 48
 STRONG_LEVEL = 16
-# A conventional run that starts a read tracks one gear wider up to this many times acq_len
+# A run that starts a read tracks one gear wider up to this many times acq_len
 WIDE_GEAR_END = 4
 INGRESS_DELAY = 7
 LOOP_DELAY = 12
@@ -806,8 +806,8 @@ def frontend_sector(afe, cfg, mode, length, qv=0, qa=None, integ0=0, carried=Fal
     the sector clock of an abort, if any, and integ0 the loop integrator at
     the run start. Slips are counted only with carried set, for a run that
     took the integrator of a run with the same nco_step over. fresh marks a
-    run that starts a read, which holds through acquisition and then, in
-    conventional mode, tracks in the wide gear.
+    run that starts a read, which holds through acquisition and then tracks
+    in the wide gear.
     Returns the lane columns -8 .. L-1 (L counts the complete columns),
     their erasure flags, the status, the extent end qe, every
     recovered instant as (n, mu), per sector clock the NCO step and the
@@ -870,7 +870,7 @@ def frontend_sector(afe, cfg, mode, length, qv=0, qa=None, integ0=0, carried=Fal
         # A run that starts a read holds its integrator through all of acquisition
         hold = since < (cfg["acq_len"] if fresh else cfg["acq_len"] // 2)
         gear = 0 if since < 8 * cfg["acq_len"] else 1 if since < 32 * cfg["acq_len"] else 2
-        wide = int(fresh and mode == MODE_CONV and since < WIDE_GEAR_END * cfg["acq_len"])
+        wide = int(fresh and since < WIDE_GEAR_END * cfg["acq_len"])
         # The conventional detector, on one reader, has about half the slope of the dual-reader one
         conv = int(mode == MODE_CONV)
         kp = max(0, cfg["acq_kp_shift"] - conv) if acq else max(0, min(15, cfg["trk_kp_shift"] + gear) - wide)
