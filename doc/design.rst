@@ -286,6 +286,17 @@ where every run of the read is 1,100 columns long and none reaches the
 first narrow gear, a dual-reader sector then went over its bit-error limit
 (14 errors in 2,200 bits).
 
+The wide gear costs a short first sector at zero offset some jitter. The
+1,500-column dual-reader first sector of ``no_desc`` seed 8 carries 0.091
+of a bit rms of phase error over its first 1,024 columns, against 0.047
+without the wide gear (replayed through the model), and goes over its
+bit-error limit with 21 errors in 3,000 bits. Keeping the wide gear for
+conventional mode alone does not pay, because at 0.1% offset the dual-reader
+loop then learns the offset too slowly after the longer hold. ``make
+fxloss`` gave 1.18e-3 at 36 dB and 1.45e-3 at 40 dB on the dual-reader row,
+which no longer reached 1e-3, and the lock study's dual-reader rate rose
+from 1.12e-3 to 1.59e-3.
+
 In conventional mode the loop also acquires with the proportional shift one
 smaller than programmed, because the conventional detector, on one reader,
 has about half the slope of the dual-reader one (56 against 101 per bit and

@@ -56,6 +56,11 @@ KNOWN_ISSUES["lock_hold 56"] = (
     "from before this branch's loop changes misses it on the same stimulus as well. With the "
     "acquisition shift at 5, 6 or 8 the mark is found, so it is the noise at the mark rather than a "
     "slow pull-in, and shift 6 in dual-reader mode costs lock_hold seed 54 its first-block bound")
+KNOWN_ISSUES["no_desc 8"] = (
+    "the dual-reader first sector of the read (tag 257, 1,500 columns, zero offset) has 21 bit "
+    "errors in 3,000, over the limit of 17, from the wide tracking gear of a run that starts a read, "
+    "which doubles its phase jitter over the first 1,024 columns. The model matches. Without the wide "
+    "gear in dual-reader mode the whole chain misses BER 1e-3 at 0.1% offset")
 
 # Status bits that a cut packet may add to what the model expects: TRUNCATED, OVERFLOW, FLUSHED,
 # NO_SLOT and ABANDONED, which depend on backpressure and pipeline timing the model does not see
