@@ -215,6 +215,43 @@ four columns ``4j`` to ``4j+3``. A segment is 1,024 columns: segment ``s``
 has the body columns ``1024s`` to ``1024s+1023``, cut at ``length``. Offset
 windows are 256 columns aligned the same way, so four windows make a segment.
 
+Plant
+~~~~~
+
+The testbench (``dv/tb/srdc_tb_pkg.sv``) and the float model
+(``dv/model/srdc_float.py``) drive the block from the same plant, and every
+table, threshold and limit in this specification was designed or measured
+on it. Four tracks (-1 to 2) are written at 14.5 nm bit and track pitch.
+Every island has a 2D Gaussian response of PW50 19.8 nm along the track and
+24.8 nm across it, with its amplitude and both positions fluctuating by 5%
+(of 1, of the bit pitch and of the track pitch, Gaussian). In SRTR mode
+tracks -1 and 1 are staggered by half a bit. In dual-reader and conventional
+mode reader 0 sits at the head offset and reader 1 one track pitch above
+it. In SRTR mode reader 0 sits half a track pitch above the offset.
+
+The readback passes a fifth-order Bessel low-pass with its -3 dB point at
+1.6 GHz before the converter. The AFE has one filter for every mode,
+because it does not retune between back-to-back sectors, so in cycles per
+column the cutoff is 0.8 at 2.0 G columns per second and 1.39 at 1.15 G.
+The filter acts in time on the continuous readback. We tabulate the
+Gaussian pulse through its impulse response on a 0.05 nm grid along the
+track, at the sector's column rate, and drop the filter's delay at DC (a
+fixed 0.24 ns latency), so a pulse stays centred on its island. Table
+entries below ``1e-4`` are cut off. The poles of the filter are ``2 pi
+1.6e9`` times the standard fifth-order Bessel poles normalized to a -3 dB
+point of 1 rad/s: ``-0.95767655 +- 1.47112432j``, ``-1.38087733 +-
+0.71790959j`` and ``-1.50231627``.
+
+Noise is white and Gaussian at the converter input, behind the filter, with
+standard deviation ``10^(-SNR/20)`` of the unfiltered peak of one island. The free-running ADC
+takes 2.4 G samples per second per reader, ``(1 + offset)`` times the
+nominal rate, and gives ``round(38 * v)`` clipped to -128 to 127. The gain
+of 38 leaves headroom above the largest clean readback (about 2.9), so
+clean media at the test SNRs (18 dB and up) saturates on fewer than 1 in
+10,000 columns. In 240,000 samples per mode at 18 dB none saturated. A
+thermal asperity holds its samples at 127 (full scale) and then adds a
+baseline of 1.5 that decays with a time constant of 150 samples.
+
 Descriptors
 -----------
 
@@ -1599,7 +1636,7 @@ Interpolator
 ~~~~~~~~~~~~
 
 Each instant gives one recovered sample per reader from the ingress outputs
-``z`` of that reader, by the cubic (Catmull-Rom) Farrow structure. For
+``z`` of that reader, by a cubic Farrow structure on four samples. For
 reader 0 the instant is ``(n, mu)``. For reader 1 it is moved by ``r1_phase``
 (LSB = 1/256 sample, unsigned):
 
@@ -1614,15 +1651,24 @@ instant ``(m, f)``:
 
 .. code-block:: text
 
-   C1 = c - a
-   C2 = 2a - 5b + 4c - e
-   C3 = -a + 3b - 3c + e
-   s1 = floor(C3 * f / 16)
-   a2 = s1 + 16 * C2
+   C1 = -43a -   8b + 61c - 19e
+   C2 =  66a - 115b + 62c -  5e
+   C3 = -23a +  59b - 60c + 24e
+   s1 = floor(C3 * f / 256)
+   a2 = s1 + C2
    s2 = floor(a2 * f / 256)
-   a1 = s2 + 16 * C1
+   a1 = s2 + C1
    s3 = floor(a1 * f / 256)
-   y  = sat(floor((32 * b + s3 + 16) / 32), 8)
+   y  = sat(floor((64 * b + s3 + 32) / 64), 8)
+
+so that ``y`` is ``b + C1 u + C2 u^2 + C3 u^3`` with ``u = f / 256`` and the
+rows in units of 1/64. The rows are a least-squares fit over the band that
+the AFE filter passes (see "Plant"): noiseless readback of random
+dual-reader media sampled at 1.2 samples per column, at random fractions,
+with ``y = b`` held at ``f = 0``. They are printed by ``python3
+dv/model/interp_study.py --design``. Behind that filter the fit leaves an
+interpolation error power of about 7.9 LSB² at the plant's ADC gain, where
+the Catmull-Rom rows leave 13.2 LSB².
 
 The erasure flag of a recovered sample is the OR of the erasure flags of its
 four input samples ``z[m-1]`` to ``z[m+2]``. We call the reader 0 sample and
@@ -1643,9 +1689,12 @@ SRTR mode, in SRTR mode on every recovered sample (even and odd):
 
 In conventional mode, once acquisition is over (error clocks ``m`` with
 ``m - qv >= acq_len``), a term counts only when both of its samples are
-strong, ``|y0[k]| >= 24`` and ``|y0[k-1]| >= 24``, and is zero otherwise.
-The decisions on weaker samples are often wrong, and dropping their terms
-cuts the detector noise per unit of phase error by about 40%.
+strong, ``|y0[k]| >= 16`` and ``|y0[k-1]| >= 16``, and is zero otherwise.
+The decisions on weaker samples are often wrong. On the plant with the AFE
+filter, dropping their terms raises the detector slope per unit of noise to
+about 1.3 times what all terms give. A level of 24 would drop so many
+strong terms that the slope halves and the ratio falls below that of all
+terms.
 
 In dual-reader mode it uses both readers, and each decision takes a quarter
 of the other reader's sample away first:
@@ -1673,10 +1722,12 @@ not frozen, and ``E' = 0`` otherwise, the loop at clock ``q`` is
 
    t    = (q - 12) - qv
    acq  = t < acq_len
-   hold = t < floor(acq_len / 2)
+   hold = t < acq_len if the run is wide, t < floor(acq_len / 2) otherwise
    g    = 0 if t < 8 * acq_len, 1 if t < 32 * acq_len, 2 otherwise
-   kp   = acq_kp_shift if acq else min(15, trk_kp_shift + g)
-   ki   = acq_ki_shift if acq else min(15, trk_ki_shift + 2 * g)
+   w    = 1 if the run is wide and t < 4 * acq_len, 0 otherwise
+   c    = 1 in conventional mode, 0 otherwise
+   kp   = max(0, acq_kp_shift - c) if acq else max(0, min(15, trk_kp_shift + g) - w)
+   ki   = acq_ki_shift if acq else max(0, min(15, trk_ki_shift + 2 * g) - 2 * w)
    T(q) = clamp(nco_step + floor(I / 256) + floor(E' * 2^14 / 2^kp),
                 2^22, 2^24 - 1)
    I    = I if hold else clamp(I + floor(E' * 2^16 / 2^ki), -2^29, 2^29 - 1)
@@ -1688,19 +1739,35 @@ the update of clock ``q``, except in the first 12 clocks of the run
 of errors from the run start, and then the tracking gains take over. They
 narrow in two gears, at 8 and 32 times ``acq_len``, each of which halves the
 proportional gain and quarters the integral gain, so the damping stays the
-same while the jitter drops. During the first half of acquisition the
-integrator holds, so the loop pulls in the phase before it learns the
-frequency. Without that hold, the initial phase
-error of up to two bits is integrated into a frequency error that the
-tracking gains remove only slowly. The lower clamp of ``T`` bounds the phase
-correction in every clock, so no clock needs a fifth instant, also in SRTR
-mode at 1.15 G columns per second, where the headroom is only 0.17 of a sample
-per clock.
+same while the jitter drops. A wide run starts tracking one gear wider
+(``w``) and drops to the programmed shifts at 4 times ``acq_len``. A run is
+wide when it starts a read, that is when its sector started at a rise of the
+read gate (``sec_first_i`` high) or it is the first run after reset or
+``flush_i`` (see "Frequency carried between sectors"). The later runs of a
+read are never wide, also when they start from the zero integrator of a
+short first run. During the first half of acquisition the integrator holds,
+so the loop pulls in the phase before it learns the frequency. Without that
+hold, the initial phase error of up to two bits is integrated into a
+frequency error that the tracking gains remove only slowly. A wide run holds
+through all of acquisition, because a run that starts near half a bit, where
+the detector has no slope, can take the whole preamble to pull in. In a lock
+study sector that started 0.54 bits off, the integrator learned 0.07% of the
+wrong sign in the second half of acquisition, and the loop never pulled in
+again. The lower clamp of ``T`` bounds the phase correction in every clock,
+so no clock needs a fifth instant, also in SRTR mode at 1.15 G columns per
+second, where the headroom is only 0.17 of a sample per clock.
 
 The detector gain on the 2T preamble is about ten times its gain on random
 data, so the acquisition shifts are chosen for the preamble and the
 tracking shifts for data. The reset values are ``kp`` 7 and ``ki`` 7 in
 acquisition, ``kp`` 6 and ``ki`` 7 in tracking and 96 clocks of acquisition.
+In conventional mode the detector sees one reader and has about half the
+slope of the dual-reader detector, so it acquires with the proportional
+shift one smaller (``c``). With the programmed shift a conventional sector
+that started near half a bit could still be pulling in at the sync mark
+and then slipped a bit while its integrator learned the offset, and the
+same shift in dual-reader mode doubled the phase jitter left at the end of
+acquisition.
 
 Frequency carried between sectors
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1746,13 +1813,19 @@ We carry the frequency because the preamble is too short to learn it. A
 sector that starts 82 samples into a 256-column preamble has about 56 clocks
 of preamble, and with the 12-clock loop delay the phase pull-in uses most of
 them, so the integrator learns the offset on data. In conventional mode the
-detector on data is weak: with the strong-sample rule its slope is about 36
-per sample of phase error and clock, against a noise of 36 per clock. The
-tracking loop then pulls a 0.1% offset in only slowly, and in some sectors
-the phase runs past half a sample first. A sector that takes the learned
-frequency over starts with the drift already cancelled. The first sector of
-a read still learns the offset from zero, so a long conventional sector at
-the start of a read can still lose lock at 0.1% offset.
+detector on data is weak: with the strong-sample rule its slope is about 46
+per sample of phase error and clock, against a noise of 34 per clock. A
+sector that takes the learned frequency over starts with the drift already
+cancelled. The first sector of a read learns the offset from zero, and that
+is what the wide gear and the longer hold are for. With the programmed
+tracking shifts a 0.1% offset drifts the phase by 0.004 samples per clock,
+and in some sectors it runs past half a sample before the integrator has
+learned the offset, after which the loop slips for good. The wide gear
+doubles the natural frequency of the loop at the same damping for the first
+4 times ``acq_len`` clocks, which roughly halves that peak, and then steps
+back to the programmed shifts one gear at a time. Stepping from the wide
+gear straight into the first narrow gear left the integrator's noise for the
+narrow loop to pull in, and one sector in 16 slipped there.
 
 Sync-mark search
 ~~~~~~~~~~~~~~~~

@@ -483,9 +483,15 @@ FE_RESET = {
 }
 
 SLICE_LEVEL = 48
-STRONG_LEVEL = 24
+STRONG_LEVEL = 16
+# A run that starts a read tracks one gear wider up to this many times acq_len
+WIDE_GEAR_END = 4
 INGRESS_DELAY = 7
 LOOP_DELAY = 12
+# Farrow rows of mu, mu^2 and mu^3 over z[m-1] .. z[m+2], in 1/64 of a
+# sample, fitted by least squares to the band behind the AFE filter
+# (interp_study.py --design)
+FARROW_ROWS = ((-43, -8, 61, -19), (66, -115, 62, -5), (-23, 59, -60, 24))
 END_LATENCY = 20
 RUN_TAIL = 20
 CARRY_LAG = 19
@@ -728,7 +734,7 @@ def ingress(afe, cfg, mode, qv):
 
 
 def interpolate(z, flag, m, f):
-    """Catmull-Rom Farrow sample at (m, f) and its erasure flag."""
+    """Cubic Farrow sample at (m, f) and its erasure flag."""
     size = len(z)
 
     def tap(index):
@@ -736,17 +742,16 @@ def interpolate(z, flag, m, f):
             return int(z[index]), bool(flag[index])
         return 0, False
 
-    (a, fa), (b, fb), (c, fc), (e, fe) = tap(m - 1), tap(m), tap(m + 1), tap(m + 2)
-    c1 = c - a
-    c2 = 2 * a - 5 * b + 4 * c - e
-    c3 = -a + 3 * b - 3 * c + e
-    s1 = (c3 * f) >> 4
-    a2 = s1 + 16 * c2
+    taps = [tap(m - 1), tap(m), tap(m + 1), tap(m + 2)]
+    values = [value for value, _ in taps]
+    c1, c2, c3 = (sum(w * v for w, v in zip(row, values)) for row in FARROW_ROWS)
+    s1 = (c3 * f) >> 8
+    a2 = s1 + c2
     s2 = (a2 * f) >> 8
-    a1 = s2 + 16 * c1
+    a1 = s2 + c1
     s3 = (a1 * f) >> 8
-    y = min(127, max(-128, (32 * b + s3 + 16) >> 5))
-    return y, fa or fb or fc or fe
+    y = min(127, max(-128, (64 * values[1] + s3 + 32) >> 6))
+    return y, any(erased for _, erased in taps)
 
 
 def mm_error(y, k, dual, strong_only=False):
@@ -793,14 +798,16 @@ def carry_integ(fe, next_run):
     return fe["integ0"], fe["carried"]
 
 
-def frontend_sector(afe, cfg, mode, length, qv=0, qa=None, integ0=0, carried=False):
+def frontend_sector(afe, cfg, mode, length, qv=0, qa=None, integ0=0, carried=False, fresh=True):
     """Timing recovery, sync search and column assembly of one sector.
 
     afe holds the sector's samples of both readers from sector clock 0,
     [2, clocks, 4], with enough clocks to cover the sector's extent. qa is
     the sector clock of an abort, if any, and integ0 the loop integrator at
     the run start. Slips are counted only with carried set, for a run that
-    took the integrator of a run with the same nco_step over.
+    took the integrator of a run with the same nco_step over. fresh marks a
+    run that starts a read, which holds through acquisition and then tracks
+    in the wide gear.
     Returns the lane columns -8 .. L-1 (L counts the complete columns),
     their erasure flags, the status, the extent end qe, every
     recovered instant as (n, mu), per sector clock the NCO step and the
@@ -860,10 +867,14 @@ def frontend_sector(afe, cfg, mode, length, qv=0, qa=None, integ0=0, carried=Fal
         err = errors[late] if late >= qv and not frozen_t[late] else 0
         since = late - qv
         acq = since < cfg["acq_len"]
-        hold = since < cfg["acq_len"] // 2
+        # A run that starts a read holds its integrator through all of acquisition
+        hold = since < (cfg["acq_len"] if fresh else cfg["acq_len"] // 2)
         gear = 0 if since < 8 * cfg["acq_len"] else 1 if since < 32 * cfg["acq_len"] else 2
-        kp = cfg["acq_kp_shift"] if acq else min(15, cfg["trk_kp_shift"] + gear)
-        ki = cfg["acq_ki_shift"] if acq else min(15, cfg["trk_ki_shift"] + 2 * gear)
+        wide = int(fresh and since < WIDE_GEAR_END * cfg["acq_len"])
+        # The conventional detector, on one reader, has about half the slope of the dual-reader one
+        conv = int(mode == MODE_CONV)
+        kp = max(0, cfg["acq_kp_shift"] - conv) if acq else max(0, min(15, cfg["trk_kp_shift"] + gear) - wide)
+        ki = cfg["acq_ki_shift"] if acq else max(0, min(15, cfg["trk_ki_shift"] + 2 * gear) - 2 * wide)
         # The NCO runs at nco_step alone until the first error arrives, also with a carried integrator
         prop = (err << 14) >> kp
         step = cfg["nco_step"] + ((integ >> 8) if late >= qv else 0) + prop
@@ -1194,7 +1205,7 @@ def run_frontend(afe, sector, qa=None):
         chunk = afe[:, start : start + clocks]
         try:
             fe = frontend_sector(chunk, sector["cfg"], desc["mode"], desc["length"], sector["qv"], qa, sector["integ0"],
-                                 sector["carried"])
+                                 sector["carried"], sector["fresh_run"])
         except ValueError:
             if start + clocks >= afe.shape[1]:
                 raise
@@ -1248,6 +1259,7 @@ def sequence(afe, gate, descs, writes, events=None):
         before = None if sector["fresh"] else carry["sector"]
         taken = carry_integ(before["fe"], valid - before["start"]) if before else None
         sector["integ0"] = taken[0] if taken else 0
+        sector["fresh_run"] = taken is None
         sector["carried"] = bool(taken and taken[1]) and before["cfg"]["nco_step"] == sector["cfg"]["nco_step"]
         sector["fe"] = run_frontend(afe, sector)
         sector["end"] = sector["start"] + sector["fe"]["qe"] + END_LATENCY
