@@ -2604,12 +2604,12 @@ The count is defined for any table contents. A table designed as below has
 count is the bin whose thresholds bracket the ratio. ``LOWER_0`` and
 ``UPPER_15`` are never used. The products need 40-bit signed compares.
 
-As an example, take the designed table below (``HYST`` = 37),
+As an example, take the designed table below (``HYST`` = 39),
 ``BF_w`` = 150,000 and ``c`` = 4. With ``BN_w`` = 195,000 the ratio is 1.3
-(5324.8 in Q4.12). That is below ``LOWER_4 - HYST`` = 5371, so the bin
+(5324.8 in Q4.12). That is below ``LOWER_4 - HYST`` = 5410, so the bin
 moves, and since only ``LOWER_1`` to ``LOWER_3`` lie at or below 5324.8 the
-new bin is 3. With ``BN_w`` = 197,250 the ratio is 5386.2, which still
-clears 5371, so bin 4 stays in force although the count alone would give 3.
+new bin is 3. With ``BN_w`` = 198,750 the ratio is 5427.2, which still
+clears 5410, so bin 4 stays in force although the count alone would give 3.
 
 Bank of the next segment
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2733,19 +2733,19 @@ the 16 bank offsets from -0.2 nm to 2.7 nm:
    * - ``D[1][0]``, ``D[1][1]``
      - 1, -3, 1 and -3, 15, -3
    * - ``OWN_C``, ``OWN_S``
-     - 47, 11
+     - 36, 9
    * - ``NEAR_C``, ``NEAR_S``, ``FAR_C``, ``FAR_S``
-     - 22, 5, 16, 4
+     - 17, 4, 12, 3
    * - ``LOWER_1`` to ``LOWER_15``
-     - 5000, 5134, 5270, 5408, 5548, 5691, 5835, 5983, 6132, 6284, 6438,
-       6594, 6753, 6913, 7076
+     - 5012, 5155, 5301, 5449, 5598, 5749, 5902, 6057, 6213, 6371, 6530,
+       6690, 6852, 7014, 7178
    * - ``HYST``
-     - 37
+     - 39
    * - ``LOWER_S_1`` to ``LOWER_S_15``
-     - 4089, 4100, 4110, 4121, 4131, 4141, 4151, 4161, 4171, 4181, 4191,
-       4200, 4210, 4220, 4229
+     - 4089, 4100, 4111, 4122, 4133, 4144, 4154, 4165, 4176, 4186, 4197,
+       4207, 4218, 4228, 4238
    * - ``HYST_S``
-     - 2
+     - 3
 
 Per-sector report
 ~~~~~~~~~~~~~~~~~

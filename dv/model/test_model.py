@@ -1098,17 +1098,17 @@ def offset_words():
 
 def test_offset_words_match_the_specification():
     w = model.est_words(offset_words())
-    assert w["lower"][1:] == [5000, 5134, 5270, 5408, 5548, 5691, 5835, 5983, 6132, 6284, 6438, 6594, 6753, 6913, 7076]
+    assert w["lower"][1:] == [5012, 5155, 5301, 5449, 5598, 5749, 5902, 6057, 6213, 6371, 6530, 6690, 6852, 7014, 7178]
     assert w["upper"][:15] == w["lower"][1:]
-    assert w["hyst"] == 37
+    assert w["hyst"] == 39
     assert w["dec"].tolist() == [[[-3, 15, -3], [1, -5, 1]], [[1, -3, 1], [-3, 15, -3]]]
-    assert (w["own_c"], w["own_s"], w["near_c"], w["near_s"], w["far_c"], w["far_s"]) == (47, 11, 22, 5, 16, 4)
+    assert (w["own_c"], w["own_s"], w["near_c"], w["near_s"], w["far_c"], w["far_s"]) == (36, 9, 17, 4, 12, 3)
 
 
 def test_bin_decision_example():
     w = model.est_words(offset_words())
     assert model.est_move(195000, 150000, 4, w) == (3, 3)
-    assert model.est_move(197250, 150000, 4, w) == (4, 3)
+    assert model.est_move(198750, 150000, 4, w) == (4, 3)
     assert model.est_move(10**6, 1, 15, w) == (15, 15)
     assert model.est_move(1, 10**6, 0, w) == (0, 0)
 
