@@ -2921,28 +2921,28 @@ bin is the bank nearest the truth:
      - Within one, 14 dB
    * - Dual
      - Ideal
-     - 0.615
-     - 1.000
-     - 0.410
-     - 0.775
+     - 0.575
+     - 0.980
+     - 0.420
+     - 0.815
    * - Dual
      - Front end
-     - 0.345
-     - 0.795
-     - 0.165
-     - 0.520
+     - 0.350
+     - 0.850
+     - 0.225
+     - 0.640
    * - SRTR
      - Ideal
-     - 0.155
-     - 0.415
-     - 0.105
-     - 0.295
+     - 0.120
+     - 0.380
+     - 0.095
+     - 0.270
    * - SRTR
      - Front end
-     - 0.125
-     - 0.425
-     - 0.040
-     - 0.245
+     - 0.140
+     - 0.405
+     - 0.075
+     - 0.225
 
 The thresholds of each row are calibrated at the SNR of the row. The
 16 bins are 0.19 nm apart, so the nearest bank is a hard test, and within
