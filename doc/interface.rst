@@ -2784,16 +2784,19 @@ offsets from -0.3 nm to 2.8 nm on lanes from the fixed-point front end of
 the model (timing recovery included, with the testbench's front-end
 settings), fit a quadratic to the log of ``sum N / sum F`` against offset,
 and evaluate it halfway between neighbouring bank offsets. ``HYST`` is a
-quarter of the median threshold step. Halving or doubling it costs about
-one point of settle rate on average, and no hysteresis at all costs about
-four.
+quarter of the median threshold step. With ``HYST`` at 0, an eighth, a
+quarter and a half of that step, the ``--front-end`` study below settles
+0.440, 0.490, 0.510 and 0.545 of its steps. The last two differ by less
+than the spread of a 200-step run, and the wider hysteresis holds the bank
+at the low end of the ``offset_switch`` test more often, so we keep a
+quarter.
 
 We calibrate on the front end's lanes because the recovered sampling
 instants are not the ideal ones, and the ratio moves with them. At offset 0
-the front end's ratio is about 4900 against 4650 with ideal sampling, and at
-2.66 nm about 7360 against 7660, so a table fitted on ideal sampling reads
-the head about 1.5 bins too far at the low end and too near at the high
-end. The SRTR thresholds are fitted the same way on the front end's SRTR
+the front end's ratio is about 5110 against 4790 with ideal sampling, and at
+2.66 nm about 7150 against 7670, so a table fitted on ideal sampling reads
+the head about two bins too far at the low end and three too near at the
+high end. The SRTR thresholds are fitted the same way on the front end's SRTR
 lanes (1.15 G columns/s, two samples a column), and ``HYST_S`` is again a
 quarter of the median threshold step. Both tables are written by
 ``offset_study.py --write`` into ``dv/tests/cases/offset_words.json``.
@@ -2823,54 +2826,54 @@ or, with ``--sectors``, restarts at each step, on a window boundary, with
    * - Dual
      - Lane energy ratio
      - 0.010
-     - 0.035
+     - 0.040
    * - Dual
      - Sum and difference energy ratio
      - 0.000
-     - 0.080
+     - 0.090
    * - Dual
      - Cross-track, own track removed only
-     - 0.730
-     - 0.895
+     - 0.700
+     - 0.900
    * - Dual
      - Cross-track, outer track cancelled (this specification)
-     - 0.975
-     - 0.990
+     - 0.940
+     - 0.980
    * - Dual, ``--sectors``
      - Cross-track, outer track cancelled
-     - 0.985
-     - 0.990
+     - 0.900
+     - 0.945
    * - Dual, ``--front-end``
      - Cross-track, outer track cancelled
-     - 0.455
-     - 0.770
+     - 0.510
+     - 0.780
    * - Dual, ``--front-end --design-front-end``
      - Cross-track, filters and weights designed on the front end's lanes
-     - 0.435
-     - 0.745
+     - 0.480
+     - 0.740
    * - SRTR
      - Even and odd energy ratio, rounded (this specification)
-     - 0.060
-     - 0.480
+     - 0.055
+     - 0.440
    * - SRTR, ``--front-end``
      - Even and odd energy ratio, rounded
      - 0.055
-     - 0.440
-   * - SRTR
-     - Own track, cross track removed
-     - 0.055
-     - 0.435
-   * - SRTR
-     - Own track, 7-tap slicer
-     - 0.095
      - 0.445
    * - SRTR
+     - Own track, cross track removed
+     - 0.070
+     - 0.540
+   * - SRTR
+     - Own track, 7-tap slicer
+     - 0.090
+     - 0.525
+   * - SRTR
      - Own track, written bits as decisions
-     - 0.815
-     - 0.935
+     - 0.800
+     - 0.925
 
-The target is 0.95. With ideal sampling, dual-reader mode meets it, but the
-margin is small. SRTR misses it by far, and even written bits as decisions
+The target is 0.95. With ideal sampling, dual-reader mode comes within one
+point of it. SRTR misses it by far, and even written bits as decisions
 would not meet it.
 
 The lanes in this study are the plant sampled at the ideal instants and
@@ -2880,30 +2883,25 @@ recovery and ingress loops included, no frequency offset), its lanes are
 placed in the stream at the step's columns, and the thresholds are
 calibrated on such lanes. The erasure rule is not applied in the study.
 
-The front end costs dual-reader mode half its settled steps. We fitted each
-lane on the written bits of the four tracks around it (five columns each)
-at 0 nm and 2.5 nm. On the front end's lanes the residual is about 9.9 ADC
-steps rms against 7.6 with ideal sampling, so the noise power is about 1.6
-times as large. At 40 dB the two are 8.4 and 4.7, so the front end adds
-about 7 steps rms of its own that does not fall with the noise. Most of it
-is baseline wander. The baseline loop of the testbench's settings (shift 6)
-slices on a fixed level, and the spread of the data levels then moves the
-baseline. With the loop off the residual falls to 8.2 at 18 dB and 6.1 at
-40 dB, and the ``--front-end`` study settles 0.615 of its steps (0.880
-within one bin at 2,048). The cubic interpolator also widens the along-track pulse,
-lowering the centre weight of a lane's own track from about 47.8 to 44.1 and
-raising its side weights from about 10.9 to 13.0. The slicer decisions are
-then wrong for 2.5% to 6.5% of bits against 0.7% to 2.8%, and the
-outer-track decisions fail more often too. Even with the written bits as
-decisions the ratio spans only 1.16 to 1.65 between 0 and 2.5 nm, against
-1.09 to 1.73 with ideal sampling. A bin is therefore narrower while the
-spread of a seven-window ratio is larger, and decision filters and weights
-designed on the front end's lanes do not help. The seven windows are all
-that fit after a step that falls anywhere in a window, so the statistic
-cannot be averaged for longer by the deadline. The lane quality of the
-front end has to improve before dual-reader mode can meet the target, and
-the thresholds must be calibrated with the front-end settings that the
-testbench uses.
+The front end costs dual-reader mode nearly half its settled steps. The
+testbench runs the baseline loop off, so baseline wander no longer adds to
+the lanes, but the recovered sampling instants are still not the ideal
+ones. With the designed words, the slicer decisions are wrong for 2.2% to
+6.9% of bits against 0.9% to 3.9% with ideal sampling (0 to 2.66 nm, both
+tracks).
+Even with the written bits as decisions the ratio spans only 1.16 to 1.71
+between 0 and 2.5 nm, against 1.12 to 1.75 with ideal sampling. A bin is
+therefore narrower while the spread of a seven-window ratio is larger, and
+decision filters and weights designed on the front end's lanes do not help.
+The seven windows are all that fit after a step that falls anywhere in a
+window, so the statistic cannot be averaged for longer by the deadline.
+The lane quality of the front end has to improve before dual-reader mode
+can meet the target.
+
+The ratio also moves with SNR. At 30 dB, the SNR of the directed estimator tests, the table designed at
+18 dB reads the head about 1.5 bins low between -0.2 nm and 0.4 nm and
+about 0.7 bins low at 1 nm. A step up from the lowest bins therefore moves
+the bin in force less than it would at 18 dB.
 
 For comparison with single-sector estimation, ``--accuracy`` runs every
 step as a sector of its own from bin 0 and counts the sectors whose final
@@ -2971,8 +2969,8 @@ and they match the model.
    * - ``make test-long``
      - 28, 64
      - 200
-     - 0.435
-     - 0.020
+     - 0.515
+     - 0.035
 
 Both modes miss the target on the RTL, dual-reader mode for the front end's
 lane quality described above and SRTR mode for the small energy contrast.
