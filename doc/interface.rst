@@ -2900,8 +2900,11 @@ can meet the target.
 
 The ratio also moves with SNR. At 30 dB, the SNR of the directed estimator tests, the table designed at
 18 dB reads the head about 1.5 bins low between -0.2 nm and 0.4 nm and
-about 0.7 bins low at 1 nm. A step up from the lowest bins therefore moves
-the bin in force less than it would at 18 dB.
+about 0.7 bins low at 1 nm. From 18 dB to 30 dB the ratio at 0 nm falls
+by about two bins, mostly because ``F`` grows by 6% as the slicer and
+outer-track decisions improve, while at 1.25 nm it moves by a fifth of a
+bin. A step up from the lowest bins therefore moves the bin in force less
+than it would at 18 dB.
 
 For comparison with single-sector estimation, ``--accuracy`` runs every
 step as a sector of its own from bin 0 and counts the sectors whose final
