@@ -62,13 +62,15 @@ KNOWN_ISSUES["asperity_relock_all 27"] = (
 KNOWN_ISSUES["offset_directed 26"] = (
     "at a fixed 0 nm the bin moves before the step's window (bins 2, 2, 0, 3 in windows 0 to 3). "
     "The ratio of one to three windows spreads by one to two bins at 30 dB, and there the table "
-    "reads 0 nm about 1.5 bins low. Seeds 1 to 5 and 61 pass, 25 and 26 fail. Windows, bins and "
-    "banks match the model")
+    "reads 0 nm about 1.5 bins low. Seeds 1 to 5 and 61 pass, 25 and 26 fail, and seed 26 fails "
+    "with the words designed before the AFE filter too (bins 2, 1, 2, 4). Windows, bins and banks "
+    "match the model")
 KNOWN_ISSUES["offset_switch_srtr 61"] = (
     "the bank of segment 2 stays at bin 0 (segment banks 15, 0, 0, 4, 9, 13), because the window "
     "that ends segment 1 sums three windows at -0.2 nm with four at 0.38 nm and the SRTR ratio of "
     "seven windows spreads by about one bin. Seeds 2, 3, 5 and 26 switch at every boundary, 1, 4, "
-    "25 and 61 do not. Windows, bins and banks match the model")
+    "25 and 61 do not, and seed 61 gives the same banks with the words designed before the AFE "
+    "filter. Windows, bins and banks match the model")
 KNOWN_ISSUES["asperity_relock_all 25"] = (
     "conventional-mode timing loop loses lock at 0.1% frequency offset before the asperities "
     "(errors reach one half of the bits from about column 700), so relock cannot be judged")
