@@ -56,8 +56,8 @@ def plant_lanes(mode, offset_nm, columns, rng):
     return x, levels
 
 
-# Front-end settings of the top-level testbench: gain held at 1, 256-column preamble, 2.0 G
-# columns/s from 2.4 G samples/s, and the sync window around the mark
+# Front-end settings of the top-level testbench: gain held at 1, baseline loop off, 256-column preamble,
+# 2.0 G columns/s from 2.4 G samples/s, and the sync window around the mark
 FE_CFG = dict(model.FE_RESET, **model.DET_RESET)
 FE_CFG.update(bl_shift=0, gain_shift=0, gain_init=64, nco_step=0x4CCCCD, acq_len=96, preamble_len=256)
 FE_CFG.update(sync_pattern=0xA3C5, sync_win_start=195, sync_win_len=154)
