@@ -2604,12 +2604,12 @@ The count is defined for any table contents. A table designed as below has
 count is the bin whose thresholds bracket the ratio. ``LOWER_0`` and
 ``UPPER_15`` are never used. The products need 40-bit signed compares.
 
-As an example, take the designed table below (``HYST`` = 39),
-``BF_w`` = 150,000 and ``c`` = 4. With ``BN_w`` = 195,000 the ratio is 1.3
-(5324.8 in Q4.12). That is below ``LOWER_4 - HYST`` = 5410, so the bin
-moves, and since only ``LOWER_1`` to ``LOWER_3`` lie at or below 5324.8 the
-new bin is 3. With ``BN_w`` = 198,750 the ratio is 5427.2, which still
-clears 5410, so bin 4 stays in force although the count alone would give 3.
+As an example, take the designed table below (``HYST`` = 132),
+``BF_w`` = 150,000 and ``c`` = 4. With ``BN_w`` = 187,500 the ratio is 1.25
+(5120 in Q4.12). That is below ``LOWER_4 - HYST`` = 5221, so the bin
+moves, and since only ``LOWER_1`` and ``LOWER_2`` lie at or below 5120 the
+new bin is 2. With ``BN_w`` = 195,000 the ratio is 5324.8, which clears
+5221, so bin 4 stays in force although the count alone would give 3.
 
 Bank of the next segment
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2719,8 +2719,10 @@ On the table read port these words are ``thr_addr`` 33 to 54. Addresses
 dual-reader sector with at least one complete window starts, and words 39
 to 54 before such an SRTR sector, because the RAM is not reset.
 
-These are the words designed for the plant of the testbench, at 18 dB and
-the 16 bank offsets from -0.2 nm to 2.7 nm:
+These are the words designed for the plant of the testbench and the 16
+bank offsets from -0.2 nm to 2.7 nm. The decision filters and weights are
+designed at 18 dB, and the thresholds on ratios from 18 dB and 30 dB
+together:
 
 .. list-table::
    :header-rows: 1
@@ -2737,13 +2739,13 @@ the 16 bank offsets from -0.2 nm to 2.7 nm:
    * - ``NEAR_C``, ``NEAR_S``, ``FAR_C``, ``FAR_S``
      - 17, 4, 12, 3
    * - ``LOWER_1`` to ``LOWER_15``
-     - 5012, 5155, 5301, 5449, 5598, 5749, 5902, 6057, 6213, 6371, 6530,
-       6690, 6852, 7014, 7178
+     - 4876, 5032, 5191, 5353, 5518, 5686, 5857, 6032, 6209, 6389, 6572,
+       6758, 6947, 7138, 7332
    * - ``HYST``
-     - 39
+     - 132
    * - ``LOWER_S_1`` to ``LOWER_S_15``
-     - 4089, 4100, 4111, 4122, 4133, 4144, 4154, 4165, 4176, 4186, 4197,
-       4207, 4218, 4228, 4238
+     - 4089, 4100, 4112, 4123, 4134, 4145, 4156, 4167, 4178, 4189, 4199,
+       4210, 4220, 4230, 4240
    * - ``HYST_S``
      - 3
 
@@ -2780,16 +2782,26 @@ from the three columns of both lanes at 1.25 nm, scaled so that the largest
 tap is 15. The weights are least-squares pulse amplitudes at 1.25 nm in ADC
 steps, the centre tap and the tap of each along-track neighbour. Both come
 from ideally sampled lanes. For the thresholds we run the estimator at 32
-offsets from -0.3 nm to 2.8 nm on lanes from the fixed-point front end of
-the model (timing recovery included, with the testbench's front-end
-settings), fit a quadratic to the log of ``sum N / sum F`` against offset,
-and evaluate it halfway between neighbouring bank offsets. ``HYST`` is a
-quarter of the median threshold step. With ``HYST`` at 0, an eighth, a
-quarter and a half of that step, the ``--front-end`` study below settles
-0.440, 0.490, 0.510 and 0.545 of its steps. The last two differ by less
-than the spread of a 200-step run, and the wider hysteresis holds the bank
-at the low end of the ``offset_switch`` test more often, so we keep a
-quarter.
+offsets from -0.3 nm to 2.8 nm, once at 18 dB and once at 30 dB, on lanes
+from the fixed-point front end of the model (timing recovery included, with
+the testbench's front-end settings). We fit one quadratic to the log of
+``sum N / sum F`` against offset through the points of both SNRs and
+evaluate it halfway between neighbouring bank offsets, so every threshold
+lies at the mean of the two SNRs' log ratios. The two SNRs are pooled
+because the ratio at the low end moves by about two bins between them (see
+`Measured tracking`_), and the estimator has to hold its bins over that
+range. ``HYST`` is three quarters of the median threshold step and
+``HYST_S`` a quarter.
+
+A wider ``HYST`` settles more steps. With a table designed at 18 dB alone
+and ``HYST`` at 0, an eighth, a quarter, a half and three quarters of the
+step, the ``--front-end`` study below settles 0.440, 0.490, 0.510, 0.545
+and 0.545 of its steps. That table had to keep a quarter, because at 30 dB
+it reads the low end low, and a wider hysteresis then held bin 0 through the
+early segment boundaries of the ``offset_switch`` test. The pooled table
+puts the low thresholds lower at 30 dB, which leaves room for the wider
+hysteresis. The SRTR bins are narrow against the spread of the ratio, and
+a wider ``HYST_S`` only holds the bank longer, so SRTR keeps a quarter.
 
 We calibrate on the front end's lanes because the recovered sampling
 instants are not the ideal ones, and the ratio moves with them. At offset 0
@@ -2797,9 +2809,10 @@ the front end's ratio is about 5110 against 4790 with ideal sampling, and at
 2.66 nm about 7150 against 7670, so a table fitted on ideal sampling reads
 the head about two bins too far at the low end and three too near at the
 high end. The SRTR thresholds are fitted the same way on the front end's SRTR
-lanes (1.15 G columns/s, two samples a column), and ``HYST_S`` is again a
-quarter of the median threshold step. Both tables are written by
-``offset_study.py --write`` into ``dv/tests/cases/offset_words.json``.
+lanes (1.15 G columns/s, two samples a column), where the ratio hardly
+moves with SNR. Both tables are written by ``offset_study.py --write
+PATH --design-snr 18 30 --hyst-fraction 0.75`` into
+``dv/tests/cases/offset_words.json``.
 
 Measured tracking
 ~~~~~~~~~~~~~~~~~
@@ -2847,6 +2860,10 @@ or, with ``--sectors``, restarts at each step, on a window boundary, with
      - Cross-track, outer track cancelled
      - 0.510
      - 0.780
+   * - Dual, ``--front-end --design-snr 18 30 --hyst-fraction 0.75``
+     - Cross-track, outer track cancelled, with the words of this specification
+     - 0.615
+     - 0.780
    * - Dual, ``--front-end --design-front-end``
      - Cross-track, filters and weights designed on the front end's lanes
      - 0.480
@@ -2881,14 +2898,16 @@ quantized by the ADC, except with ``--front-end``, where every step is a
 sector of its own through the fixed-point front end of the model (timing
 recovery and ingress loops included, no frequency offset), its lanes are
 placed in the stream at the step's columns, and the thresholds are
-calibrated on such lanes. The erasure rule is not applied in the study.
+calibrated on such lanes. Unless a row says otherwise, the thresholds are
+calibrated at 18 dB alone and ``HYST`` is a quarter of the median step. The
+erasure rule is not applied in the study.
 
-The front end costs dual-reader mode nearly half its settled steps. The
-testbench runs the baseline loop off, so baseline wander no longer adds to
-the lanes, but the recovered sampling instants are still not the ideal
-ones. With the designed words, the slicer decisions are wrong for 2.2% to
-6.9% of bits against 0.9% to 3.9% with ideal sampling (0 to 2.66 nm, both
-tracks).
+With the words of this specification the front end costs dual-reader mode
+about a third of its settled steps. The testbench runs the baseline loop
+off, so baseline wander no longer adds to the lanes, but the recovered
+sampling instants are still not the ideal ones. With the designed words,
+the slicer decisions are wrong for 2.2% to 6.9% of bits against 0.9% to
+3.9% with ideal sampling (0 to 2.66 nm, both tracks).
 Even with the written bits as decisions the ratio spans only 1.16 to 1.71
 between 0 and 2.5 nm, against 1.12 to 1.75 with ideal sampling. A bin is
 therefore narrower while the spread of a seven-window ratio is larger, and
@@ -2898,13 +2917,14 @@ window, so the statistic cannot be averaged for longer by the deadline.
 The lane quality of the front end has to improve before dual-reader mode
 can meet the target.
 
-The ratio also moves with SNR. At 30 dB, the SNR of the directed estimator tests, the table designed at
-18 dB reads the head about 1.5 bins low between -0.2 nm and 0.4 nm and
-about 0.7 bins low at 1 nm. From 18 dB to 30 dB the ratio at 0 nm falls
-by about two bins, mostly because ``F`` grows by 6% as the slicer and
+The ratio also moves with SNR. From 18 dB to 30 dB the ratio at 0 nm
+falls by about two bins, mostly because ``F`` grows by 6% as the slicer and
 outer-track decisions improve, while at 1.25 nm it moves by a fifth of a
-bin. A step up from the lowest bins therefore moves the bin in force less
-than it would at 18 dB.
+bin. At 30 dB, the SNR of the directed estimator tests, a table designed at
+18 dB alone reads the head about 1.5 bins low between -0.2 nm and 0.4 nm.
+The table designed on both SNRs splits the difference. Over 96 windows at
+0 nm it reads the head about one bin high at 18 dB and 0.9 bins low at
+30 dB, and at 1.25 nm within 0.3 bins at both.
 
 For comparison with single-sector estimation, ``--accuracy`` runs every
 step as a sector of its own from bin 0 and counts the sectors whose final
@@ -2967,12 +2987,12 @@ and they match the model.
    * - ``make test``
      - 27, 63
      - 30
-     - 0.567
+     - 0.767
      - 0.067
    * - ``make test-long``
      - 28, 64
      - 200
-     - 0.515
+     - 0.640
      - 0.035
 
 Both modes miss the target on the RTL, dual-reader mode for the front end's

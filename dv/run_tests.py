@@ -27,10 +27,10 @@ TB_FILES = [
 
 # Tests that may fail without failing the run, each with its reason, by name or by name and seed
 KNOWN_ISSUES = {
-    "offset_track": "the offset-tracking target is missed on the RTL in dual-reader mode (103 of 200 "
-                    "steps settled for seed 28, 17 of 30 for seed 27). On the front end's lanes the "
+    "offset_track": "the offset-tracking target is missed on the RTL in dual-reader mode (128 of 200 "
+                    "steps settled for seed 28, 23 of 30 for seed 27). On the front end's lanes the "
                     "slicer decisions are wrong about twice as often as with ideal sampling, and the "
-                    "float study with the front end in the loop settles 51% of its steps against 94% "
+                    "float study with the front end in the loop settles 62% of its steps against 94% "
                     "with ideal sampling. "
                     "Windows, bins and banks match the model.",
     "offset_track_srtr": "the offset-tracking target is missed by far in SRTR mode. The even and odd "
@@ -57,20 +57,16 @@ KNOWN_ISSUES["asperity_relock_all 27"] = (
     "the first sector of the read (tag 256, dual-reader, 18 dB, +0.1%) loses lock near column 300, "
     "before its asperity, while the loop learns the frequency offset from zero, so relock cannot be "
     "judged there. The two later sectors relock 64 and 0 columns after their erased runs")
-# The directed estimator tests run at 30 dB, where the table designed at 18 dB reads the lowest
-# bins about 1.5 bins low. The model matches.
-KNOWN_ISSUES["offset_directed 26"] = (
-    "at a fixed 0 nm the bin moves before the step's window (bins 2, 2, 0, 3 in windows 0 to 3). "
-    "The ratio of one to three windows spreads by one to two bins at 30 dB, and there the table "
-    "reads 0 nm about 1.5 bins low. Seeds 1 to 5 and 61 pass, 25 and 26 fail, and seed 26 fails "
-    "with the words designed before the AFE filter too (bins 2, 1, 2, 4). Windows, bins and banks "
-    "match the model")
+# At 30 dB the SRTR ratio of seven windows spreads by about one bin, and no design of the words moves
+# this edge. The model matches.
 KNOWN_ISSUES["offset_switch_srtr 61"] = (
-    "the bank of segment 2 stays at bin 0 (segment banks 15, 0, 0, 4, 9, 13), because the window "
-    "that ends segment 1 sums three windows at -0.2 nm with four at 0.38 nm and the SRTR ratio of "
-    "seven windows spreads by about one bin. Seeds 2, 3, 5 and 26 switch at every boundary, 1, 4, "
-    "25 and 61 do not, and seed 61 gives the same banks with the words designed before the AFE "
-    "filter. Windows, bins and banks match the model")
+    "the bank of segment 2 stays at bin 0 (segment banks 15, 0, 0, 4, 9, 12), because the window "
+    "that ends segment 1 sums three windows at -0.2 nm with four at 0.38 nm, and its ratio (4088 in "
+    "Q4.12) falls short of LOWER_S_1 + HYST_S (4092). The SRTR ratio of seven windows spreads by "
+    "about one bin, while the table reads -0.2 nm and 0.38 nm at 30 dB within about 0.3 bins. "
+    "Seeds 2, 3 and 26 switch at every boundary, 1, 4, 5, 25 and 61 do not, and every threshold "
+    "design tried (18 dB, 30 dB, both pooled) puts LOWER_S_1 at 4089. Windows, bins and banks "
+    "match the model")
 KNOWN_ISSUES["asperity_relock_all 25"] = (
     "conventional-mode timing loop loses lock at 0.1% frequency offset before the asperities "
     "(errors reach one half of the bits from about column 700), so relock cannot be judged")

@@ -1098,17 +1098,17 @@ def offset_words():
 
 def test_offset_words_match_the_specification():
     w = model.est_words(offset_words())
-    assert w["lower"][1:] == [5012, 5155, 5301, 5449, 5598, 5749, 5902, 6057, 6213, 6371, 6530, 6690, 6852, 7014, 7178]
+    assert w["lower"][1:] == [4876, 5032, 5191, 5353, 5518, 5686, 5857, 6032, 6209, 6389, 6572, 6758, 6947, 7138, 7332]
     assert w["upper"][:15] == w["lower"][1:]
-    assert w["hyst"] == 39
+    assert w["hyst"] == 132
     assert w["dec"].tolist() == [[[-3, 15, -3], [1, -5, 1]], [[1, -3, 1], [-3, 15, -3]]]
     assert (w["own_c"], w["own_s"], w["near_c"], w["near_s"], w["far_c"], w["far_s"]) == (36, 9, 17, 4, 12, 3)
 
 
 def test_bin_decision_example():
     w = model.est_words(offset_words())
-    assert model.est_move(195000, 150000, 4, w) == (3, 3)
-    assert model.est_move(198750, 150000, 4, w) == (4, 3)
+    assert model.est_move(187500, 150000, 4, w) == (2, 2)
+    assert model.est_move(195000, 150000, 4, w) == (4, 3)
     assert model.est_move(10**6, 1, 15, w) == (15, 15)
     assert model.est_move(1, 10**6, 0, w) == (0, 0)
 
