@@ -78,8 +78,9 @@ module srdc_loop_miter
   always @* begin
     if (init_q) begin
       assume (u_gold.y_prev_q == u_gate.y_prev_q && u_gold.y1_prev_q == u_gate.y1_prev_q);
-      assume (u_gold.term_q == u_gate.term_q && u_gold.term1_q == u_gate.term1_q);
-      assume (u_gold.drop_q == u_gate.drop_q && u_gold.prop_q == u_gate.prop_q);
+      assume (u_gold.all_total_q == u_gate.all_total_q);
+      assume (u_gold.strong_total_q == u_gate.strong_total_q);
+      assume (u_gold.drop_weak_q == u_gate.drop_weak_q && u_gold.prop_q == u_gate.prop_q);
       assume (u_gold.integ_step_q == u_gate.integ_step_q && u_gold.start_q == u_gate.start_q);
       assume (u_gold.diff_q == u_gate.diff_q && u_gold.trend_q == u_gate.trend_q);
       assume (u_gold.dev_q == u_gate.dev_q && u_gold.excess_q == u_gate.excess_q);
@@ -114,7 +115,7 @@ module srdc_loop_miter
   assign same_gains =
       u_gold.acquiring_q == u_gate.acquiring_q && u_gold.phase_only_q == u_gate.phase_only_q &&
       u_gold.gear1_q == u_gate.gear1_q && u_gold.kp_shift_q == u_gate.kp_shift_q &&
-      u_gold.ki_shift_q == u_gate.ki_shift_q && u_gold.drop_q == u_gate.drop_q;
+      u_gold.ki_shift_q == u_gate.ki_shift_q && u_gold.drop_weak_q == u_gate.drop_weak_q;
   assign same_slip_acq = u_gold.slip_acq_q == u_gate.slip_acq_q;
   assign same_excess = u_gold.excess_q == u_gate.excess_q;
   assign same_armed = u_gold.armed_q == u_gate.armed_q;
@@ -131,8 +132,9 @@ module srdc_loop_miter
       u_gold.integ_q == u_gate.integ_q && u_gold.step_sum_q == u_gate.step_sum_q &&
       u_gold.step_o == u_gate.step_o && u_gold.leak_q == u_gate.leak_q &&
       u_gold.slip_o == u_gate.slip_o && u_gold.y_prev_q == u_gate.y_prev_q &&
-      u_gold.y1_prev_q == u_gate.y1_prev_q && u_gold.term_q == u_gate.term_q &&
-      u_gold.term1_q == u_gate.term1_q && u_gold.prop_q == u_gate.prop_q &&
+      u_gold.y1_prev_q == u_gate.y1_prev_q && u_gold.all_total_q == u_gate.all_total_q &&
+      u_gold.strong_total_q == u_gate.strong_total_q && u_gold.wide_run_q == u_gate.wide_run_q &&
+      u_gold.prop_q == u_gate.prop_q &&
       u_gold.integ_step_q == u_gate.integ_step_q && u_gold.start_q == u_gate.start_q &&
       u_gold.diff_q == u_gate.diff_q && u_gold.trend_q == u_gate.trend_q &&
       u_gold.dev_q == u_gate.dev_q;
