@@ -30,7 +30,18 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export CORE_UTILIZATION = 40
+# A block with many macros against few cells needs a larger core for the
+# macro placer to find a tiling, so it sets its own utilization here.
+SRDC_UTILIZATION_srdc_out_fifo = 30
+export CORE_UTILIZATION = $(or $(SRDC_UTILIZATION_$(SRDC_TOP)),40)
+
+# The output FIFO's macros fill the top of the core edge to edge with their
+# halos, and the detailed placer finds no site within reach for the large
+# dummy load that CTS puts up there, so this block's tree goes without them.
+SRDC_CTS_ARGS_srdc_out_fifo = -sink_clustering_enable -repair_clock_nets -dont_use_dummy_load
+ifneq ($(SRDC_CTS_ARGS_$(SRDC_TOP)),)
+export CTS_ARGS = $(SRDC_CTS_ARGS_$(SRDC_TOP))
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
