@@ -544,5 +544,31 @@ with the RAM wrappers built from the macro models (``--macros``). The reassembly
 (``make pnr PNR_BLOCKS=srdc_detector.f:srdc_reassembly:route``) also routes
 with no DRC violation, at 1,622 cells and 50.3% utilization, with 235.7 ps
 setup and 7.2 ps hold slack at the slow corner, 474.7 ps and 34.0 ps at the
-fast one, and 18.1 ps of reset removal. The other units of ``PNR_BLOCKS``
-have not been laid out yet.
+fast one, and 18.1 ps of reset removal.
+
+The output FIFO (``make pnr PNR_BLOCKS=srdc_detector.f:srdc_out_fifo:route``)
+routes with every net routed and no DRC violation. Its six register-file
+macros leave the macro placer no tiling in a 40% core, so the block sets its
+own utilization of 30% in ``syn/config.mk``. Its clock tree is also built
+without dummy loads, because the macros and their halos fill the top of the
+core and the detailed placer finds no site within reach for the large dummy
+inverter that CTS puts there. It has 4,026 cells and 6 macros in 2,124 um2
+(31.6% of a 6,719 um2 core), with 513.5 ps setup and 21.5 ps hold slack at
+the slow corner, 851.9 ps and 10.3 ps at the fast one, and 42.7 ps of reset
+removal. Its routed netlist leaves reset with every control output known in
+Icarus (``python3 dv/gl/run_reset_x.py srdc_out_fifo <netlist>``).
+
+The SOVA is placed but stops in CTS. Its clock tree is 320 to 360 ps deep at
+the slow corner and 220 to 340 ps at the fast one, while a port of a unit laid
+out alone keeps the 60 ps minimum input delay, taken from the edge at the
+clock port. About 1,550 endpoints fed from ports then miss hold by up to 297
+ps, among them every bit of ``stp_row_i`` at the survivor macros and the
+reset, and hold repair stops at its limit of 3,557 buffers. In the whole
+design these ports are driven by registers on the same clock tree, so the miss
+belongs to the unit's constraints and not to its RTL. Setup is met with 246.0
+ps to spare at the slow corner after CTS, with placement parasitics. A few
+register paths into the output buffer's register file also miss hold, by 105
+ps at the fast corner, because the macro clock arrives late, and repair would
+normally cover those. The sequencer, estimator, registers and LMS (26,300,
+33,000, 40,900 and about 43,000 cells after synthesis) have not been laid out
+yet.
