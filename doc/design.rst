@@ -569,6 +569,14 @@ belongs to the unit's constraints and not to its RTL. Setup is met with 246.0
 ps to spare at the slow corner after CTS, with placement parasitics. A few
 register paths into the output buffer's register file also miss hold, by 105
 ps at the fast corner, because the macro clock arrives late, and repair would
-normally cover those. The sequencer, estimator, registers and LMS (26,300,
-33,000, 40,900 and about 43,000 cells after synthesis) have not been laid out
-yet.
+normally cover those.
+
+The sequencer (``make pnr PNR_BLOCKS=srdc_seqregs.f:srdc_sequencer:cts``) has
+been taken through CTS but not yet routed. Hold repair in CTS clears 3,063
+port-fed endpoints with 2,988 buffers (5.4% of its area). Timed with placement
+parasitics it has 34.0 ps setup and 27.0 ps hold slack at the slow corner,
+364.0 ps and 0.4 ps at the fast one, and 10.8 ps of reset removal, at 34,690
+cells in 4,181 um2 (47.2% utilization). Its worst setup path runs from
+``read_gate_i`` straight to ``swap_take_o`` through the port budgets on both
+sides. The estimator, registers and LMS (33,000, 40,900 and about 43,000
+cells after synthesis) have not been laid out yet.
