@@ -578,5 +578,6 @@ parasitics it has 34.0 ps setup and 27.0 ps hold slack at the slow corner,
 364.0 ps and 0.4 ps at the fast one, and 10.8 ps of reset removal, at 34,690
 cells in 4,181 um2 (47.2% utilization). Its worst setup path runs from
 ``read_gate_i`` straight to ``swap_take_o`` through the port budgets on both
-sides. The estimator, registers and LMS (33,000, 40,900 and about 43,000
+sides. Global routing has no overflow, and with its parasitics the flow finds
+18.2 ps of setup slack at the slow corner and no hold violation. The estimator, registers and LMS (33,000, 40,900 and about 43,000
 cells after synthesis) have not been laid out yet.
