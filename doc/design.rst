@@ -572,7 +572,8 @@ ps at the fast corner, because the macro clock arrives late, and repair would
 normally cover those.
 
 The sequencer (``make pnr PNR_BLOCKS=srdc_seqregs.f:srdc_sequencer:cts``) has
-been taken through CTS but not yet routed. Hold repair in CTS clears 3,063
+been taken through CTS and global routing, but not yet through detailed
+routing. Hold repair in CTS clears 3,063
 endpoints with 2,988 buffers (5.4% of its area). Timed with placement
 parasitics it has 34.0 ps setup and 27.0 ps hold slack at the slow corner,
 364.0 ps and 0.4 ps at the fast one, and 10.8 ps of reset removal, at 34,690
