@@ -571,14 +571,14 @@ register paths into the output buffer's register file also miss hold, by 105
 ps at the fast corner, because the macro clock arrives late, and repair would
 normally cover those.
 
-The sequencer (``make pnr PNR_BLOCKS=srdc_seqregs.f:srdc_sequencer:cts``) has
-been taken through CTS and global routing, but not yet through detailed
-routing. Hold repair in CTS clears 3,063
-endpoints with 2,988 buffers (5.4% of its area). Timed with placement
-parasitics it has 34.0 ps setup and 27.0 ps hold slack at the slow corner,
-364.0 ps and 0.4 ps at the fast one, and 10.8 ps of reset removal, at 34,690
-cells in 4,181 um2 (47.2% utilization). Its worst setup path runs from
-``read_gate_i`` straight to ``swap_take_o`` through the port budgets on both
-sides. Global routing has no overflow, and with its parasitics the flow finds
-18.2 ps of setup slack at the slow corner and no hold violation. The estimator, registers and LMS (33,000, 40,900 and about 43,000
-cells after synthesis) have not been laid out yet.
+The sequencer (``make pnr PNR_BLOCKS=srdc_seqregs.f:srdc_sequencer:route``)
+has been taken through CTS and global routing, but not yet through detailed
+routing. Hold repair in CTS clears 3,063 endpoints with 2,988 buffers (5.4% of
+its area). Timed after CTS with placement parasitics it has 34.0 ps setup and
+27.0 ps hold slack at the slow corner, 364.0 ps and 0.4 ps at the fast one,
+and 10.8 ps of reset removal, at 34,690 cells in 4,181 um2 (47.2%
+utilization). Its worst setup path runs from ``read_gate_i`` straight to
+``swap_take_o`` through the port budgets on both sides. Global routing has no
+overflow, and with its parasitics the flow finds 18.2 ps of setup slack at the
+slow corner and no hold violation. The estimator, registers and LMS (33,000,
+40,900 and about 43,000 cells after synthesis) have not been laid out yet.
