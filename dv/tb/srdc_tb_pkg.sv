@@ -151,10 +151,10 @@ package srdc_tb_pkg;
     int lag_low;
     int lag_high;
 
-    function new(real rate);
+    function new(real rate, real pw50 = Pw50Along);
       real omega = 2.0 * Pi * AafCutoff;
       real speed = BitPitch * rate;  // nm/ns
-      real sx = Pw50Along / 2.3548;
+      real sx = pw50 / 2.3548;
       real pole_re[AafOrder];
       real pole_im[AafOrder];
       real res_re[AafOrder];

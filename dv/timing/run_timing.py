@@ -8,7 +8,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 FILES = [line for line in (ROOT / "rtl/srdc_frontend.f").read_text().split() if line]
-FILES.append("dv/timing/srdc_timing_tb.sv")
+FILES += ["dv/tb/srdc_tb_pkg.sv", "dv/timing/srdc_timing_tb.sv"]
 TESTS = [
     ("dual", 1),
     ("conv", 2),

@@ -6,8 +6,7 @@ module srdc_timing_tb;
   localparam int unsigned MaxSectors = 32;
   localparam int unsigned MaxSyms = 1 << 18;
   localparam int unsigned MaxCols = 8192;
-  localparam real AdcGain = 48.0;
-  localparam real Pi = 3.14159265358979;
+  localparam real AdcGain = srdc_tb_pkg::AdcGain;
 
   // Sector as the test defines it
   typedef struct {
@@ -187,20 +186,31 @@ module srdc_timing_tb;
     sectors[idx].cfg.sync_win_len = 16'(240);
   endfunction
 
-  function automatic real gauss();
-    real u1, u2;
-    u1 = (real'($urandom % 1000000) + 1.0) / 1000001.0;
-    u2 = real'($urandom % 1000000) / 1000000.0;
-    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * Pi * u2);
+  // Random sources of the testbench's own. Verilator's optimised build folds repeated $urandom
+  // calls into one, so the plain and coverage builds drew different media for the same seed.
+  srdc_tb_pkg::random_source rand_media;
+  srdc_tb_pkg::random_source rand_noise;
+
+  function automatic real sign_of(bit value);
+    return value ? 1.0 : -1.0;
   endfunction
 
-  function automatic real pulse(real x);
-    real sigma;
-    sigma = pulse_pw50 / 2.3548;
-    if (x > 4.0 || x < -4.0) begin
-      return 0.0;
+  // Pulse behind the top-level plant's anti-aliasing filter, one shape per symbol width. A
+  // symbol stands in for a bit cell of the top-level media, so the width sets the cell rate.
+  srdc_tb_pkg::pulse_shape shapes[int];
+  srdc_tb_pkg::pulse_shape sym_shape[MaxSyms];
+
+  function automatic srdc_tb_pkg::pulse_shape shape_for(real width);
+    int key;
+    key = int'(width * 1.0e6);
+    if (!shapes.exists(key)) begin
+      shapes[key] = new(srdc_tb_pkg::AdcRate / width, pulse_pw50 * srdc_tb_pkg::BitPitch);
     end
-    return $exp(-(x * x) / (2.0 * sigma * sigma));
+    return shapes[key];
+  endfunction
+
+  function automatic real pulse(int symbol, real offset);
+    return sym_shape[symbol].at(offset / sym_width[symbol] * srdc_tb_pkg::BitPitch);
   endfunction
 
   // Lead-in, then every sector after its gap
@@ -213,8 +223,8 @@ module srdc_timing_tb;
     real t;
     pos = 0;
     for (int i = 0; i < 64; i++) begin
-      sym0[pos] = ($urandom % 2) ? 1.0 : -1.0;
-      sym1[pos] = ($urandom % 2) ? 1.0 : -1.0;
+      sym0[pos] = sign_of(rand_media.coin());
+      sym1[pos] = sign_of(rand_media.coin());
       pos++;
     end
     for (int s = 0; s < num_sectors; s++) begin
@@ -222,8 +232,8 @@ module srdc_timing_tb;
       int cols;
       spc = (sectors[s].mode == ModeSrtr) ? 2 : 1;
       for (int g = 0; g < sectors[s].gap; g++) begin
-        sym0[pos] = ($urandom % 2) ? 1.0 : -1.0;
-        sym1[pos] = ($urandom % 2) ? 1.0 : -1.0;
+        sym0[pos] = sign_of(rand_media.coin());
+        sym1[pos] = sign_of(rand_media.coin());
         pos++;
       end
       media_start[s] = pos;
@@ -248,8 +258,8 @@ module srdc_timing_tb;
           end
           a1 = a0;
         end else begin
-          a0 = $urandom % 2;
-          a1 = $urandom % 2;
+          a0 = int'(rand_media.coin());
+          a1 = int'(rand_media.coin());
           bits0[s][d] = byte'(a0);
           bits1[s][d] = byte'(a1);
         end
@@ -275,8 +285,8 @@ module srdc_timing_tb;
       end
     end
     for (int i = 0; i < 2048; i++) begin
-      sym0[pos] = ($urandom % 2) ? 1.0 : -1.0;
-      sym1[pos] = ($urandom % 2) ? 1.0 : -1.0;
+      sym0[pos] = sign_of(rand_media.coin());
+      sym1[pos] = sign_of(rand_media.coin());
       pos++;
     end
     num_syms = pos;
@@ -286,6 +296,7 @@ module srdc_timing_tb;
     for (int s = 0, i = 0; i < num_syms; i++) begin
       while (s + 1 < num_sectors && i >= media_start[s+1] - sectors[s+1].gap) s++;
       sym_width[i] = symbol_step(s);
+      sym_shape[i] = shape_for(sym_width[i]);
       sym_time[i]  = t;
       t += sym_width[i];
     end
@@ -316,9 +327,9 @@ module srdc_timing_tb;
     acc = 0.0;
     while (sym_lo + 1 < num_syms && sym_time[sym_lo] < t - 8.0) sym_lo++;
     for (int i = sym_lo; i < num_syms && sym_time[i] < t + 8.0; i++) begin
-      acc += ((reader == 0) ? sym0[i] : sym1[i]) * pulse((t - sym_time[i]) / sym_width[i]);
+      acc += ((reader == 0) ? sym0[i] : sym1[i]) * pulse(i, t - sym_time[i]);
     end
-    acc = acc * AdcGain + noise_sigma * gauss();
+    acc = acc * AdcGain + noise_sigma * rand_noise.gauss();
     if (asp_clk >= 0 && reader == asp_reader && n >= 4 * longint'(asp_clk) &&
         n < 4 * longint'(asp_clk) + longint'(asp_len)) begin
       acc += 220.0 * $exp(-real'(n - 4 * longint'(asp_clk)) / real'(asp_len));
@@ -978,7 +989,8 @@ module srdc_timing_tb;
     if (!$value$plusargs("test=%s", test_name)) test_name = "dual";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("dump=%s", dump_dir)) dump_dir = "";
-    void'($urandom(seed));
+    rand_media = new(longint'(seed));
+    rand_noise = new(longint'(seed) + 64'h5151);
     errors = 0;
     clk_count = 0;
     adc_index = 0;
