@@ -100,7 +100,10 @@ Unit testbenches
        dual-reader and a conventional sector with both integral shifts at 0
        and ``acq_len`` 1, which makes the loop unstable. The integrator must
        sit at its upper and at its lower limit in some clocks, and the lanes
-       must match the model.
+       must match the model. The plant passes every pulse through the
+       top-level plant's anti-aliasing filter and quantizes at its ADC gain
+       of 38. Media and noise come from the testbench's own random source,
+       so a seed gives the same samples in the plain and the coverage build.
    * - Ingress
      - ``make test-ingress``
      - Constant input with fast loops: the baseline driven past either rail

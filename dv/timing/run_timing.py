@@ -33,9 +33,11 @@ TESTS = [
 
 # Cases that may fail without failing the run, each with its reason
 KNOWN_ISSUES = {
-    "positions": "sector 2 (preamble 202, 42 columns) misses its sync mark with the least-squares "
-                 "Farrow rows, which are fitted to the band behind the AFE filter, on this testbench's "
-                 "own unfiltered plant at ADC gain 48. The model misses it too (model comparison passes)",
+    "positions": "sector 2 (preamble 202, 42 columns) starts its acquisition half a symbol off the "
+                 "2T preamble, where the timing error detector has its unstable zero, and stays there "
+                 "past its sync mark. Same samples and outcome in the plain and the coverage build, and "
+                 "the model agrees. On the filtered plant at ADC gain 38, 10 of the seeds 1 to 30 "
+                 "fail this way",
 }
 
 
