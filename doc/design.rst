@@ -210,6 +210,68 @@ models. From the sync mark on, its NCO step sits 0.1% to 0.14% above
 nominal where it should sit 0.1% below, and the loop from before the
 changes described below does the same on that sector.
 
+Clean media must set saturation or thermal-asperity erasures on fewer than
+1 in 10,000 data columns. We count them on the testbench plant with the
+bit-exact front end (``python3 dv/model/srdc_float.py --erasures --snr 18
+24 30 --freq 0 0.001 --sectors 16``, about 7 minutes with two jobs). An
+erased column is charged to saturation when a clipped ADC sample lies under
+the interpolator's taps and to the asperity detector when a flagged sample
+that is not clipped lies there. Each point has 16 sectors of 16,384
+columns, and none of the 262,144 columns was erased, by either flag, so the
+share is below 1.1e-5 at 95% confidence. The table also gives the largest
+ADC code seen on the used readers (full scale is 127).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Frequency offset
+     - Erased columns at each SNR
+     - Largest code at 18 dB
+     - 24 dB
+     - 30 dB
+   * - Conventional
+     - 0
+     - 0
+     - 117
+     - 113
+     - 110
+   * - Conventional
+     - +0.1%
+     - 0
+     - 120
+     - 112
+     - 112
+   * - SRTR
+     - 0
+     - 0
+     - 123
+     - 114
+     - 114
+   * - SRTR
+     - +0.1%
+     - 0
+     - 125
+     - 112
+     - 112
+   * - Dual-reader
+     - 0
+     - 0
+     - 121
+     - 111
+     - 112
+   * - Dual-reader
+     - +0.1%
+     - 0
+     - 120
+     - 112
+     - 112
+
+The margin is thinnest at 18 dB, where the noise tail reaches 125 in SRTR
+mode, two codes short of clipping. From 24 dB up the readback itself sets the
+largest code near 112 (about 2.95 times the gain), which leaves some 13%
+headroom.
+
 The testbench writes ``bl_shift`` 0 as well as ``gain_shift`` 0, so neither
 ingress loop moves on clean data. The asperity's decaying baseline is then
 not followed by the loop, and the asperity tests measure relock with that

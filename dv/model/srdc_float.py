@@ -847,6 +847,9 @@ WORST_MARGIN = 1.25
 # 64-column blocks after an asperity seldom trip it
 RELOCK_QUANTILE = 6.0
 
+# Clean media may set saturation or asperity erasures on fewer columns than this
+ERASURE_LIMIT = 1e-4
+
 
 def clean_rates(args, tables):
     """Float whole-chain error statistics per mode on the testbench plant,
@@ -903,6 +906,68 @@ def clean_rates(args, tables):
     return 0
 
 
+def erasure_sector(job):
+    """Erased data columns of one clean sector through the bit-exact front
+    end, with how many have a clipped ADC sample under the interpolator's
+    taps and how many a thermal-asperity flag there. A column can have both."""
+    mode, snr, columns, sector, freq_offset = job
+    rng = np.random.default_rng(7000 + 1000 * sector + int(10 * snr) + mode)
+    afe, _ = chain_sector(mode, snr, columns, freq_offset, rng)
+    cfg = testbench_config(mode)
+    fe = model.frontend_sector(afe, cfg, mode, columns)
+    if not fe["sync_found"] or fe["length"] != columns:
+        raise ValueError(f"sync mark missed at {snr} dB in sector {sector}")
+
+    # Per ADC sample, the same flags the ingress raises
+    _, flag, _ = model.ingress(afe, cfg, mode, 0)
+    clipped = (afe == ADC_RANGE[0]) | (afe == ADC_RANGE[1])
+    clipped = clipped.reshape(2, -1)
+    asperity = flag & ~clipped
+
+    def under_taps(marks, reader, k):
+        n, mu = fe["instants"][k]
+        if reader:
+            n += (mu + cfg["r1_phase"]) >> 8
+        return bool(marks[reader, max(0, n - 1) : n + 3].any())
+
+    spc = 2 if mode == MODE_SRTR else 1
+    k0 = fe["ks"] + spc
+    erased = np.flatnonzero(fe["erase"][model.EQ_HIST :])
+    saturation = 0
+    thermal = 0
+    for column in erased:
+        if mode == MODE_SRTR:
+            taps = [(0, k0 + 2 * column), (0, k0 + 2 * column + 1)]
+        elif mode == MODE_DUAL:
+            taps = [(0, k0 + column), (1, k0 + column)]
+        else:
+            taps = [(0, k0 + column)]
+        saturation += any(under_taps(clipped, r, k) for r, k in taps)
+        thermal += any(under_taps(asperity, r, k) for r, k in taps)
+    used = 2 if mode == MODE_DUAL else 1
+    return len(erased), saturation, thermal, columns, int(clipped[:used].sum()), int(np.abs(afe[:used]).max())
+
+
+def erasure_rates(args):
+    """Share of clean data columns erased per mode, SNR and frequency offset."""
+    names = {MODE_CONV: "conv", MODE_SRTR: "srtr", MODE_DUAL: "dual"}
+    print(f"clean sectors, {args.sectors} of {args.columns} columns per point, ADC gain {ADC_GAIN}")
+    print("mode  SNR dB  offset   columns  erased  saturation  asperity  clipped samples  peak code  erased share")
+    worst = 0.0
+    for mode in args.modes:
+        for freq in args.freq:
+            for snr in args.snr:
+                work = [(mode, snr, args.columns, sector, freq) for sector in range(args.sectors)]
+                results = np.array(pooled(erasure_sector, work, args.jobs))
+                erased, saturation, thermal, columns, clips = results[:, :5].sum(axis=0)
+                peak = results[:, 5].max()
+                share = erased / columns
+                worst = max(worst, share)
+                print(f"{names[mode]:<5} {snr:6.1f}  {freq:+.2%}  {columns:8d}  {erased:6d}  {saturation:10d}  "
+                      f"{thermal:8d}  {clips:15d}  {peak:9d}  {share:12.2e}", flush=True)
+    return 0 if worst < ERASURE_LIMIT else 1
+
+
 def synchronous_sector(job):
     mode, snr, columns, sector, tables, bank = job
     return ber_point(mode, snr, columns, 1000 * sector + int(10 * snr), tables, bank)
@@ -936,12 +1001,16 @@ def main(argv=None):
     parser.add_argument("--float-stages", default="",
                         help="comma-separated stages (ingress, interp, loop, detector) run in float on the fixed side")
     parser.add_argument("--clean", action="store_true", help="float error statistics per mode instead of the loss")
+    parser.add_argument("--erasures", action="store_true",
+                        help="share of clean data columns erased per mode, SNR and offset, split by flag")
     parser.add_argument("--chain-only", action="store_true", help="leave out the column-synchronous row")
     parser.add_argument("--modes", type=int, nargs="+", default=[MODE_CONV, MODE_SRTR, MODE_DUAL])
     args = parser.parse_args(argv)
     tables = design_tables.load()
     if args.clean:
         return clean_rates(args, tables)
+    if args.erasures:
+        return erasure_rates(args)
 
     # Column-synchronous samples into the equalizer and detector
     def synchronous(snr):
