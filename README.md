@@ -26,9 +26,11 @@ register port.
 - Per-reader ingress with baseline and gain loops, MR asymmetry correction,
   saturation and thermal-asperity erasure flags with loop freeze.
 - One NCO and Mueller-Muller loop for both readers, cubic Farrow
-  interpolation, sync-mark search at every sample position of a clock. The
-  loop frequency carries over between the sectors of a read, and loop slips
-  are counted from the loop's excess phase.
+  interpolation with least-squares coefficients for the band behind the
+  AFE's anti-aliasing filter, sync-mark search at every sample position of
+  a clock. A run that starts a read tracks one gear wider while it learns
+  the frequency offset, the frequency carries over between the sectors of a
+  read, and loop slips are counted from the loop's excess phase.
 - 2D equalizer, 12 taps per lane and output track with 10-bit coefficients
   from a 16-entry bank table. Every segment is equalized with one bank,
   warm-up and tail included.
@@ -56,29 +58,34 @@ The specification is `doc/interface.rst` and the design notes are
 `doc/design.rst`. The review findings with their tests are in
 `doc/design_review.rst` and the test plan, with the formal proofs and the
 coverage figures, is `doc/test_plan.rst`. What does not work yet is listed in
-`doc/known_issues.rst`. In short: offset tracking misses its target in
-both two-track modes, the first conventional sector of a read can still lose
-timing lock at 0.1% frequency offset, the whole chain has an error floor near
-1% on the testbench's plant, so the fixed-point loss cannot be shown at BER
-1e-3 on it, and the engines, the equalizer FIR and the front end are too large
-to lay out on the machines here.
+`doc/known_issues.rst`. In short: the whole design misses 600 MHz before
+its last pipelining and has not been synthesized since, offset tracking
+misses its target in both two-track modes, the whole-chain fixed-point loss
+meets its target only on the sectors `make fxloss` draws, four tests that
+passed on the earlier AFE plant fail on the filtered one, and the engines,
+the equalizer FIR and the front end are too large to lay out on the machines
+here.
 
 ## Running the checks
 
-The test command is
+The test command, as `.ci/run` gives it with N the core count (capped at
+one job per 2 GB of memory), is
 
 ```
-make lint test elab coverage formal mutants
+make -jN --output-sync=target test-top elab formal test mutants lint \
+  TOP_JOBS=N FORMAL_JOBS=N MUTANT_JOBS=N
+make coverage
 ```
 
 `lint` runs Verilator `-Wall` and slang on every shipped file list. `test`
 runs the model self-checks, the unit testbenches (engine, soft output,
 equalizer, detector, sequencer and registers, timing recovery, ingress,
 counters, head-offset estimator) and the top-level tests against the
-bit-exact Python model. Every testbench except the estimator's is built with
-Verilator coverage, so these runs also leave the coverage data.
-`TOP_JOBS` sets how many top-level tests run at once (2 unless set, every
-core in `.ci/run`). `elab` reads the whole design with Yosys and fails on a
+bit-exact Python model. Every testbench is built with Verilator coverage,
+so these runs also leave the coverage data. `TOP_JOBS`, `FORMAL_JOBS` and
+`MUTANT_JOBS` set how many top-level tests, proofs and mutant runs go at once
+(2, 2 and 3 unless set). Under one `make -jN` they share make's N job slots,
+Verilator builds included. `elab` reads the whole design with Yosys and fails on a
 latch, a combinational loop, an undriven or a multiply driven net.
 `coverage` merges the data that `test` left and checks line, branch and
 test-plan cover-point coverage of the RTL. It fails if the data is missing or
@@ -86,7 +93,7 @@ older than the RTL. `formal` runs the SymbiYosys proofs of `dv/formal/` and
 the equivalence proofs of the mutants marked as proved. `mutants` applies
 each planted test bug of `dv/mutants/mutants.tsv` to a copy of the tree and
 runs the test named for it (MUTANT_SUMMARY). `.ci/run` installs the Python
-packages in `dv/requirements.txt` and runs the same command. Verilator 5.052
+packages in `dv/requirements.txt` and runs the command above. Verilator 5.052
 with `verilator_coverage`, slang, Yosys with `read_slang`, SymbiYosys with
 yices and bitwuzla, and Verible must be on `PATH`.
 
@@ -106,21 +113,24 @@ placement, at the slow ASAP7 corner with ideal wires.
 
 | Target | Requirement | Measured | Target that measured it |
 | --- | --- | --- | --- |
-| Throughput, 16 back-to-back 4 KiB sectors, all modes, 0.1% offset, ready dropped 10% | no sample lost, no overflow, bit-exact | all sectors complete, no overflow, bit-exact with the model, every sector within the testbench's bit-error limits on seeds 17, 18, 25 and 26 (conventional 4.0% to 4.1%, SRTR 5.0% to 5.3%, dual-reader 1.0%) | `make test-top`, seeds 18, 25 and 26 in `make test-long` |
-| Latency, last sample to LLR | at most 1,800 clocks | 1,140 clocks worst in `throughput`, 1,174 worst over the tests that check it (the tests that hold ready low on purpose do not) | `make test-top` |
-| Fixed-point loss at BER 1e-3, dual-reader | at most 0.3 dB | -0.07 dB (22.61 dB against 22.68 dB) on column-synchronous samples; the whole chain from ADC samples at 0.1% offset does not reach 1e-3 in either model (floor near 1%), 0.00 dB apart at BER 2e-2 | `make fxloss` |
-| Offset tracking, one bin in 2,048 columns | 95% of 200 steps | missed: dual-reader RTL 43.5% of 200 steps at random step columns, SRTR RTL 2.0%; float study 97.5% dual-reader with ideal sampling, 45.5% with the fixed-point front end | `make test-long` (`offset_track` seed 28, `offset_track_srtr` seed 64), `make offset-study` |
-| Timing lock, 32,768-column sectors at +/-0.1% | the float model's error level | SRTR 8 of 8, dual-reader 8 of 8, conventional 6 of 8 (the first sector of a read can lose lock) | `make test-top` (`lock_hold`) |
-| Asperity relock | within 512 columns | 18 dB, 0.1% offset: SRTR 0 columns, dual-reader 0 to 64 (0 after an asperity at column 0), conventional not judged (lock lost); 30 dB without offset: dual-reader 64 to 320 | `make test-top` (`asperity_relock`, `asperity_relock_all`) |
-| Loop slips | clean sectors count none, a forced slip counts | 0 in 28 clean carried sectors (peak 0.18 of a recovered sample against a threshold of 0.27), 8 of 8 forced 0.55-column jumps counted | `make slip-study`, `make test-top` (`slip`) |
-| LMS, dual-reader 18 dB, head between bins | does not raise the bit-error rate | 7.29e-3 to 7.17e-3 half a bin off, 1.01e-2 to 9.10e-3 six and a half bins off (131,072 bits per point) | `make lms-study` |
+| Throughput, 16 back-to-back 4 KiB sectors, all modes, 0.1% offset, ready dropped 10% | no sample lost, no overflow, bit-exact | all sectors complete, no overflow, bit-exact with the model, every sector within the testbench's per-mode bit-error limits; seed 17 decodes 5,121 bit errors in 524,288 bits over its three modes | `make test-top`, seeds 18, 25 and 26 in `make test-long` |
+| Latency, last sample to LLR | at most 1,800 clocks | 1,140 clocks worst in `throughput` | `make test-top` |
+| Fixed-point loss at BER 1e-3, dual-reader | at most 0.3 dB | whole chain from ADC samples at 0.1% offset: 0.24 dB (34.60 dB float, 34.83 dB fixed, four sectors per point), but 1.06 dB with eight sectors per point because the curve is flat near 9e-4; column-synchronous 0.16 dB | `make fxloss`; eight sectors with `srdc_float.py --chain-only --chain-sectors 8 --curve-modes` |
+| Whole-chain bit error rate at 40 dB, 0.1% offset | | dual-reader 9.1e-4, SRTR 1.2e-2, conventional 1.7e-2 at 36 dB (one of two sectors loses lock at 40 dB) | `make fxloss` |
+| Saturation erasures on clean media | fewer than 1 in 10,000 columns | none in 262,144 columns per mode, SNR (18, 24, 30 dB) and offset (0, +0.1%), so below 1.1e-5 | `srdc_float.py --erasures --snr 18 24 30 --freq 0 0.001 --sectors 16` |
+| Offset tracking, one bin in 2,048 columns | 95% of 200 steps | missed: dual-reader RTL 64.0% of 200 steps at random step columns, SRTR RTL 3.5%; float study 94% dual-reader with ideal sampling, 61.5% with the fixed-point front end | `make test-long` (`offset_track` seed 28, `offset_track_srtr` seed 64), `make offset-study` |
+| Timing lock, 32,768-column sectors at +/-0.1% | the float model's error level | model: 48 of 48 fresh sectors over the three modes and both signs; RTL: 23 of 24 `lock_hold` entries (seed 56, dual-reader at 30 dB, misses its sync mark) | `python3 dv/model/lock_study.py --modes 0 2 1 --seeds 1 2 3 4 5 6 7 8`, `make test-top` (`lock_hold`) |
+| Asperity relock | within 512 columns | 18 dB, 0.1% offset: SRTR 0 columns, dual-reader 0 to 64, conventional 0 in two of three reads (the third loses lock before its asperity); 30 dB without offset: dual-reader 64 to 256 | `make test-top` (`asperity_relock`, `asperity_relock_all`) |
+| Loop slips | clean sectors count none, a forced slip counts | on the earlier plant: 0 in 28 clean carried sectors (peak 0.18 of a recovered sample against a threshold of 0.27), 8 of 8 forced 0.55-column jumps counted; not rerun on the filtered plant | `make slip-study`, `make test-top` (`slip`) |
+| LMS, dual-reader 18 dB, head between bins | does not raise the bit-error rate | on the earlier plant: 7.29e-3 to 7.17e-3 half a bin off, 1.01e-2 to 9.10e-3 six and a half bins off (131,072 bits per point); not rerun on the filtered plant | `make lms-study` |
 | Empty-sector flood behind a held output | every packet once, in order, with its status | 55 packets (47 slotless) in order with their records, descriptor port closed at 32 in flight | `make test-top` (`empty_flood`) |
-| RTL coverage | 90% of lines and branches, every cover point | 99.8% of line points (832 of 834), 99.0% of branch points (853 of 862), 39 of 39 test-plan cover points, from the runs of `make test` | `make test`, then `make coverage` |
-| Layout | every net routed, no DRC violation, no negative setup or hold slack at both corners | ingress and reassembly routed with 0 DRC, setup +124.6 and +235.7 ps, hold +16.7 and +7.2 ps at the slow corner, positive at the fast corner, reset recovery and removal positive; the other units are not laid out, and the engines, FIR and front end do not fit this machine's memory (missed) | `make pnr` |
-| Mutants | 30 one-line faults, at most two waived | 62 rows: 53 killed, 5 proved equivalent by proofs that `make formal` runs, none waived, 4 survivors listed as known issues | `make mutants` |
-| Formal proofs | every proof passes | 31 of 31 runs as expected (each proof passes, each control fails), the equivalence proofs of the five proved mutants included | `make formal` |
-| Clock | 600 MHz | missed: the whole design as it stood before the estimator rework and the review fixes has -163.1 ps worst slack on 681 endpoints, in the estimator's decision sums and the elastic buffer's write side, ACS loop and decision to candidates positive; every unit alone meets it, the thinnest being the front end +14.8 ps, the engine +17.4 ps and the FIR +18.3 ps | `make synth`, the units with `SRDC_TOP` and `SRDC_FILELIST` set |
-| Size | | whole design 1.21 M cells and 190,300 um2 with its RAM macros, each engine about 186,000 cells, the FIR 139,000, the front end 76,000 | `make synth` |
+| RTL coverage | 90% of lines and branches, every cover point | 100% of line points (844 of 844), 99.0% of branch points (863 of 872), 56 of 56 test-plan cover points, from the runs of `make test` | `make test`, then `make coverage` |
+| Layout | every net routed, no DRC violation, no negative setup or hold slack at both corners | ingress, reassembly and output FIFO routed with 0 DRC and positive setup, hold, recovery and removal slack at both corners (output FIFO: setup +513.5 and +851.9 ps, hold +21.5 and +10.3 ps, 4,026 cells and 6 macros at 31.6%); sequencer through clock tree and global routing only (+18.2 ps setup); SOVA stops in clock tree synthesis on hold of port-fed endpoints (-297.0 ps); estimator, registers and LMS not laid out; the engines, FIR and front end do not fit this machine's memory (missed) | `make pnr` |
+| Mutants | 30 one-line faults, at most two waived | 66 rows: @MUTANTS@ | `make mutants` |
+| Formal proofs | every proof passes | 35 of 35 runs as expected (each proof passes, each control fails), the equivalence proofs of the nine proved mutants included | `make formal` |
+| Clock | 600 MHz | missed: the whole design before the last pipelining has -168.4 ps worst slack on 692 endpoints, all in the estimator's decision sums and the elastic buffer's write side (ACS loop +117.3 ps); those paths now have a register each, and alone the estimator meets it by +244.6 ps, the equalizer by +232.4 ps, the front end by +88.9 ps, an engine by +17.4 ps and the FIR by +18.3 ps, but the whole design has not been synthesized since | `make synth`, the units with `SRDC_TOP` and `SRDC_FILELIST` set |
+| Size | | whole design 1.23 M cells and 191,700 um2 with its RAM macros, each engine about 186,000 cells, the FIR 139,000, the front end 76,000 | `make synth` |
+| CI time | within 45 minutes, aimed at | @CITIME@ | `.ci/run` |
 
 ## Layout
 
