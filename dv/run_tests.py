@@ -60,15 +60,20 @@ KNOWN_ISSUES["asperity_relock_all 25"] = (
     "The model matches, and the two later sectors relock right after their erased runs")
 KNOWN_ISSUES["lock_hold 56"] = (
     "the sector (dual-reader, 30 dB, -0.1%) misses its sync mark with four mismatches, two over the "
-    "tolerance, on the plant with the AFE filter and ADC gain 38. The model matches, and the model "
-    "from before this branch's loop changes misses it on the same stimulus as well. With the "
-    "acquisition shift at 5, 6 or 8 the mark is found, so it is the noise at the mark rather than a "
-    "slow pull-in, and shift 6 in dual-reader mode costs lock_hold seed 54 its first-block bound")
+    "tolerance. The loop starts near the unstable point half a bit between two sample alignments and "
+    "leaves it so slowly at acquisition shift 7 that it still samples about half a bit off at the mark. "
+    "With the shift at 5, 6 or 8 it leaves the point early, to alignments a bit apart, and each matches "
+    "the mark with no mismatch. The model matches. A dual-reader acquisition shift of 6 raises the "
+    "mean error rate of 1,500-column first sectors at 24 dB in the model's lock study from 6.1e-3 to "
+    "7.2e-3, and the worst from 1.6e-2 to 5.9e-2")
 KNOWN_ISSUES["no_desc 8"] = (
     "the dual-reader first sector of the read (tag 257, 1,500 columns, zero offset) has 21 bit "
-    "errors in 3,000, over the limit of 17, from the wide tracking gear of a run that starts a read, "
-    "which doubles its phase jitter over the first 1,024 columns. The model matches. Without the wide "
-    "gear in dual-reader mode the whole chain misses BER 1e-3 at 0.1% offset")
+    "errors in 3,000, over the limit of 17, between columns 407 and 1,249, from the wide tracking "
+    "gear of a run that starts a read. The model matches. Lowering only the integral shift, by one, in "
+    "the dual-reader wide gear gives 9 errors but misses BER 1e-3 in make fxloss (1.11e-3 at 40 dB). "
+    "Ending the dual-reader wide gear at 2 times acq_len passes fxloss and the lock study but leaves "
+    "21 errors, just after the gear ends. Without the wide gear in dual-reader mode the whole chain "
+    "misses BER 1e-3 at 0.1% offset")
 
 # Status bits that a cut packet may add to what the model expects: TRUNCATED, OVERFLOW, FLUSHED,
 # NO_SLOT and ABANDONED, which depend on backpressure and pipeline timing the model does not see

@@ -647,19 +647,22 @@ def test_conventional_mode_acquires_one_shift_wider(mode, kp):
     assert any(out["errors"][q] for q in range(10))
 
 
-@pytest.mark.parametrize("fresh", [False, True])
-def test_tracking_gears_narrow_the_loop(fresh):
+@pytest.mark.parametrize("fresh,mode", [(False, 0), (True, 0), (True, 2)])
+def test_tracking_gears_narrow_the_loop(fresh, mode):
     # With acq_len 2 the gears change at error clocks 16 and 64, and a run that starts a read
-    # tracks one gear wider up to clock 8 and holds its integrator for both clocks
+    # tracks one gear wider up to clock 8 and holds its integrator for both clocks. Only
+    # acquisition differs in dual-reader mode.
     rng = np.random.default_rng(15)
     x0 = rng.integers(-60, 61, 4 * 130)
+    x1 = rng.integers(-60, 61, 4 * 130)
     cfg = quiet_cfg(acq_len=2, acq_kp_shift=8, acq_ki_shift=6, trk_kp_shift=9, trk_ki_shift=8, nco_step=0x4CCCCD, preamble_len=0, sync_win_start=64, sync_win_len=16)
-    out = model.frontend_sector(afe_from_samples(x0), cfg, 0, 400, fresh=fresh)
+    out = model.frontend_sector(afe_from_samples(x0, x1), cfg, mode, 400, fresh=fresh)
     assert out["qe"] > model.LOOP_DELAY + 70
     integ = 0
     for q in sorted(out["steps"]):
         since = q - model.LOOP_DELAY
-        kp, ki = (7, 6) if since < 2 else (9, 8) if since < 16 else (10, 10) if since < 64 else (11, 12)
+        acq_kp = 7 if mode == 0 else 8
+        kp, ki = (acq_kp, 6) if since < 2 else (9, 8) if since < 16 else (10, 10) if since < 64 else (11, 12)
         if fresh and 2 <= since < 8:
             kp, ki = 8, 6
         assert out["steps"][q] == loop_step(cfg, out, q, integ, kp)
