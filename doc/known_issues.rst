@@ -128,15 +128,20 @@ unit runner, so they do not fail the run. Every one matches the model.
    * - ``no_desc`` seed 8 (``make test-top``)
      - Passed before the AFE filter and the loop changes. Its 1,500-column
        dual-reader first sector at zero offset has 21 bit errors in 3,000
-       against the limit of 17. The wide tracking gear of a run that starts
-       a read doubles its phase jitter over the first 1,024 columns. Without
-       that gear in dual-reader mode the whole chain misses BER 1e-3.
+       (limit 17), at columns 407 to 1,249, from the wide tracking gear of a
+       run that starts a read. Lowering only the integral shift in the
+       dual-reader wide gear gives 9 errors, but the whole chain then misses
+       BER 1e-3 (1.11e-3 at 40 dB, ``make fxloss``). Ending the dual-reader
+       wide gear at twice ``acq_len`` passes ``make fxloss`` and the lock
+       study but leaves 21 errors just after the gear ends.
    * - ``lock_hold`` seed 56 (``make test-top``)
-     - Passed before the AFE filter. The sector (dual-reader, 30 dB, -0.1%)
-       misses its sync mark with four mismatches, two over the tolerance.
-       The model from before the loop changes misses it too. Acquisition
-       shifts of 5, 6 or 8 find the mark, but shift 6 in dual-reader mode
-       costs seed 54 its first-block bound.
+     - Passed before the AFE filter. The dual-reader sector at 30 dB and
+       -0.1% starts near the unstable point half a bit between two sample
+       alignments (see "Acquisition hang-up"). At acquisition shift 7 it
+       still samples about half a bit off at the sync mark and misses it
+       with four mismatches. Shifts 5, 6 and 8 leave that point early and
+       match the mark exactly, but shift 6 in dual-reader mode raises the
+       error rate of short first sectors.
    * - ``offset_switch_srtr`` seed 61 (``make test-top``)
      - Passed before the AFE filter. The bank of segment 2 stays at bin 0,
        because the window that ends segment 1 sums three windows at -0.2 nm
@@ -204,8 +209,8 @@ Weaknesses
    * - Acquisition hang-up
      - The Mueller-Muller detector has an unstable zero half a symbol off
        the 2T preamble. A sector whose acquisition starts there can stay
-       there past its sync mark and miss it (``positions``, see above). No
-       escape from that point is built.
+       there past its sync mark and miss it (``positions`` and ``lock_hold``
+       seed 56, see above). No escape from that point is built.
    * - Elastic buffer loss path
      - Back-to-back bank changes make the equalizer wait about 31 clocks per
        sector. At a preamble of 128 columns or more this cannot fill the
