@@ -219,3 +219,61 @@ means the part is not in the design yet, and the case is in the test plan.
      - Minor
      - The output is removed.
      - ``make lint``, ``make elab``
+
+Cases found by tests and probes
+-------------------------------
+
+These cases came up outside a review, while the whole chain, the timing
+closure and the verification closure were built. Each is listed with its fix
+or its entry in the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T-1
+     - Registering the equalizer's oldest needed position in the elastic
+       buffer could free a beat the equalizer still reads, if that position
+       ever moved back (for example when the sector FIFO is popped while
+       idle and the head jumps to the next sector).
+     - Serious
+     - The position is registered after the select, and an assertion
+       (``KeepNeverBack``) checks that it never moves back.
+     - Equalizer ``overrun``, top level ``eq_cut_auto``
+   * - T-2
+     - The timing testbench drew different media, data and noise for the
+       same seed in the plain and the coverage build, because Verilator
+       merged repeated ``$urandom`` calls in the plain build. Mutant runs
+       and coverage runs therefore saw different stimulus.
+     - Medium
+     - The testbench draws from the top-level package's own random source,
+       and its plant is the product's AFE plant.
+     - ``make test-timing`` in both builds gives identical samples
+   * - T-3
+     - The reference model stopped with an error where a sector would
+       become ``DESC_LATE`` with 255 already owed, so ``STATUS.PAIR_LOST``
+       could not be checked against it.
+     - Medium
+     - The model gives up pairing as the specification says.
+     - Top level ``pair_lost``, model unit tests of the given-up pairing
+       and of the datapath reset that ends it
+   * - T-4
+     - A sector whose acquisition starts half a symbol off the 2T preamble
+       sits at the unstable zero of the timing error detector and can reach
+       its sync mark still there.
+     - Serious
+     - Not fixed (known issues, "Acquisition hang-up").
+     - Timing ``positions``, top level ``lock_hold`` seed 56, both listed
+   * - T-5
+     - Laid out alone, the SOVA's port-fed endpoints miss hold by up to
+       297 ps against a clock tree 320 to 360 ps deep, and hold repair runs
+       out of buffers.
+     - Minor
+     - Not fixed. Unit ports would have to be timed against the unit's own
+       insertion delay (known issues, "Layout").
+     - ``make pnr`` with the SOVA
