@@ -267,7 +267,9 @@ or its entry in the known issues.
        sits at the unstable zero of the timing error detector and can reach
        its sync mark still there.
      - Serious
-     - Not fixed (known issues, "Acquisition hang-up").
+     - Not fixed. A phase kick from a stuck-point detector was tried and
+       taken out, because kicked runs learned the wrong frequency (known
+       issues, "Acquisition hang-up").
      - Timing ``positions``, top level ``lock_hold`` seed 56, both listed
    * - T-5
      - Laid out alone, the SOVA's port-fed endpoints miss hold by up to

@@ -154,8 +154,8 @@ unit runner, so they do not fail the run. Every one matches the model.
      - Passed in the coverage build before the AFE filter. Sector 2
        (preamble 202, 42 columns) starts its acquisition half a symbol off
        the 2T preamble, at the unstable zero of the timing error detector,
-       and stays there past its sync mark. 10 of seeds 1 to 30 fail this
-       way on the filtered plant at ADC gain 38, against 3 of 30 on the old
+       and stays there past its sync mark. 9 of seeds 1 to 30 fail this way
+       on the filtered plant at ADC gain 38, against 3 of 30 on the old
        plant. The plain and coverage builds used to draw different stimulus
        for the same seed and now draw the same.
    * - ``asperity_relock_all`` seed 25 (``make test-top``)
@@ -210,7 +210,14 @@ Weaknesses
      - The Mueller-Muller detector has an unstable zero half a symbol off
        the 2T preamble. A sector whose acquisition starts there can stay
        there past its sync mark and miss it (``positions`` and ``lock_hold``
-       seed 56, see above). No escape from that point is built.
+       seed 56, see above). An escape was built and taken out again. It
+       summed ``||y0[k]| - |y0[k-1]|| - |y0[k]|`` over the first eight error
+       clocks, which is positive only near the stuck point, and then kicked
+       the phase by about half a bit in the direction of the error sum. It
+       made 30 of 30 ``positions`` seeds and ``lock_hold`` seed 56 pass, but
+       a kicked run learned about a fifth of the true offset, so
+       ``lock_hold`` seeds 31 and 35 lost lock and ``short_sectors`` seed 6
+       went over its bit-error limit.
    * - Elastic buffer loss path
      - Back-to-back bank changes make the equalizer wait about 31 clocks per
        sector. At a preamble of 128 columns or more this cannot fill the
