@@ -107,11 +107,6 @@ Targets missed or not measured
        estimator met by +170.8 ps alone and missed by 163 ps in the whole
        design, so alone-figures are not proof. The design notes state no
        margin for placement.
-   * - CI time
-     - ``.ci/run`` runs every target under one ``make -j`` of the core
-       count. Its last clean-clone run took @CITIME@ on an 8-core machine.
-       A 2-core machine would need about 110 minutes for the same work,
-       close to the 120 minutes CI allows.
 
 Failing tests
 -------------
@@ -280,6 +275,12 @@ Weaknesses
    * - Loop slips on the filtered plant
      - ``make slip-study`` has not been run again since the AFE filter and
        the loop changes, so the margins above are from the earlier plant.
+   * - CI on fewer cores
+     - ``.ci/run`` took 30 minutes on a clean clone of this 8-core machine
+       (186 CPU-minutes). A 2-core machine would need about 100 minutes,
+       close to the 120 minutes CI allows. A mutant run stopped at its time
+       limit can take make's job slots with it, which lowers the
+       parallelism for the rest of the run.
    * - Macro behaviour
      - The RAM wrappers assume the ASAP7 macros hold their read data across
        write and idle cycles and use active-high enables. The Liberty files
