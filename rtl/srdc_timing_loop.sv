@@ -243,8 +243,8 @@ module srdc_timing_loop
 
   // In conventional mode the terms of samples near zero carry most of the detector noise,
   // because their slicer decisions are often wrong. Once acquisition is over we drop every
-  // term with a sample below half the slicer level. The preamble is acquired without this
-  // gate, because near the wrong phase it would drop the terms that pull the loop in.
+  // term with a sample below a third of the slicer level. The preamble is acquired without
+  // this gate, because near the wrong phase it would drop the terms that pull the loop in.
   always_ff @(posedge clk_i) begin
     drop_weak_q <= conv_i && !acq_next;
   end
