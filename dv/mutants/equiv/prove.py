@@ -86,12 +86,16 @@ def m41_prepare(row):
         (WORK / f"srdc_out_fifo_{name}.sv").write_text("\n".join(text))
 
 
-def lms_prepare(row):
-    """Write the mutant copy of the LMS unit under its own module name."""
-    lines = (ROOT / row["file"]).read_text().split("\n")
-    replace_line(lines, mutant_line(row, lines), row["new"])
-    lines[only_line(lines, "module srdc_eq_lms")] = "module srdc_eq_lms_mutant"
-    (WORK / f"srdc_eq_lms_{row['id'].lower()}.sv").write_text("\n".join(lines))
+def renamed_prepare(module):
+    """A prepare step that writes the mutant copy of module under its own module name."""
+
+    def prepare(row):
+        lines = (ROOT / row["file"]).read_text().split("\n")
+        replace_line(lines, mutant_line(row, lines), row["new"])
+        lines[only_line(lines, f"module {module}")] = f"module {module}_mutant"
+        (WORK / f"{module}_{row['id'].lower()}.sv").write_text("\n".join(lines))
+
+    return prepare
 
 
 def check_reads(row, path, reads):
@@ -123,14 +127,6 @@ def est_prepare(row):
         replace_line(text, index, new)
         text.insert(only_line(text, "endmodule"), '`include "est_reads.svh"')
         (WORK / f"srdc_offset_est_{copy}.sv").write_text("\n".join(text))
-
-
-def loop_prepare(row):
-    """Write the mutant copy of the timing loop under its own module name."""
-    lines = (ROOT / row["file"]).read_text().split("\n")
-    replace_line(lines, mutant_line(row, lines), row["new"])
-    lines[only_line(lines, "module srdc_timing_loop")] = "module srdc_timing_loop_mutant"
-    (WORK / f"srdc_timing_loop_{row['id'].lower()}.sv").write_text("\n".join(lines))
 
 
 def instance_ports(lines, header):
@@ -275,19 +271,19 @@ PROOFS = {
     "M33": {
         "sby": "lms_valid_reset.sby",
         "files": ["lms_miter.sv"],
-        "prepare": lms_prepare,
+        "prepare": renamed_prepare("srdc_eq_lms"),
         "tasks": {"m33": "PASS", "m33_control": "FAIL"},
     },
     "M34": {
         "sby": "lms_valid_reset.sby",
         "files": ["lms_miter.sv"],
-        "prepare": lms_prepare,
+        "prepare": renamed_prepare("srdc_eq_lms"),
         "tasks": {"m34": "PASS", "m34_control": "FAIL"},
     },
     "M54": {
         "sby": "loop_reset.sby",
         "files": ["loop_miter.sv"],
-        "prepare": loop_prepare,
+        "prepare": renamed_prepare("srdc_timing_loop"),
         "tasks": {"proof": "PASS", "control": "FAIL"},
     },
     "M56": {
