@@ -394,10 +394,11 @@ further sector starts until the gate has fallen and risen again, the late
 sector's descriptor is retired ``DESC_LATE`` when it arrives, and the rest of
 its read is retired ``ABANDONED``, in the order given below.
 
-A sector's extent therefore never depends on when its descriptor pairs. The
-front end's run of a late sector starts by sector clock qd-1, so the nominal
-extent of a sector whose mark is missed comes from the formula in `Sector
-end`_ and not from the run start.
+The front end's run of a late sector starts by sector clock qd-1. With its
+mark found, the sector ends where its data ends, whenever its descriptor
+paired. With its mark missed, the count that ends it makes up for the clocks
+before the run (see `Sector end`_), so it ends about where it would have
+ended with its descriptor on time.
 
 Example: ``sync_win_start`` is 64 and ``sync_win_len`` is 1,200, so qd is
 316. A sector has ``sec_start_o`` in clock 1,000 with the queue empty. A
@@ -1163,8 +1164,17 @@ Configuration registers
 These fields are latched into a sector's context when the sector is paired
 with its descriptor, so a write reaches the next sector that is paired, never
 one already running. Their meaning and units are defined in `Front end`_ and, for ``llr_shift``, in the detection arithmetic. The reset
-values give a dual-reader sector with a 128-column preamble, the default sync
-mark and unity gain.
+values give a dual-reader sector at 2.0 G columns per second with a
+256-column preamble, the default sync mark and unity gain.
+
+The reset sync window runs from sample 156 to sample 331. A sector that
+starts 81 to 84 samples into its preamble has the last bit of its mark at
+sample 241 to 244, and the window still holds it when the sector starts 79
+samples early or late. That is the drift of the longest sector (65,807
+columns with the 256-column preamble) at a 0.1% frequency offset, should a
+missed sector's count not follow the media. A 128-column preamble puts the
+mark at sample 88, too early for a window that cannot open before sample 64
+to allow for that drift.
 
 .. list-table::
    :header-rows: 1
@@ -1229,7 +1239,7 @@ mark and unity gain.
    * -
      - 31:16
      - ``preamble_len``
-     - 128
+     - 256
    * - ``FE_SYNC`` 0x0114
      - 15:0
      - ``sync_pattern``
@@ -1241,11 +1251,11 @@ mark and unity gain.
    * - ``FE_SYNC_WIN`` 0x0118
      - 15:0
      - ``sync_win_start``
-     - 64
+     - 156
    * -
      - 31:16
      - ``sync_win_len``
-     - 256
+     - 176
    * - ``FE_SYNC_TOL`` 0x011C
      - 3:0
      - ``sync_tol``
@@ -1933,18 +1943,49 @@ The sector's extent ends at a clock ``qe``:
 - With the mark found, ``qe`` is the clock of the last sample of column
   ``length - 1``, which is ``ks + length`` in conventional and dual-reader
   mode and ``ks + 2 * length + 1`` in SRTR mode.
-- With the mark missed, the sector occupies its nominal extent, and
-  ``qe = max(ceil(max(Nend, Wend) / 4) - 1, qv)`` with
-  ``Nend = floor((preamble_len + 16 + length) * spc * nco_step / 2^22)``
-  and ``Wend = sync_win_start + sync_win_len``.
+- With the mark missed, the sector occupies its nominal extent of
+  ``K = (preamble_len + 16 + length) * spc`` recovered samples, counted on
+  the sector's own NCO. Every clock ``q`` of the run adds its instants to a
+  count, each instant twice while ``q < 2 * qv + 21`` and once from then on.
+  With ``qc`` the first clock whose instants bring the count to ``K`` or
+  more,
+
+  .. code-block:: text
+
+     qe = max(qc, ceil(Wend / 4) - 1),   Wend = sync_win_start + sync_win_len
 
 ``sec_end_o`` is high in the clock that is 20 clocks after sector clock
-``qe``, so the next sector can start 21 clocks after it. Note that ``qe`` of a
-missed sector follows from the formula alone and not from the clock in which
-the window was seen to close. Those 84 ADC samples
-fall at the start of the next sector's preamble on the media, so the preamble
-and the sync window must allow for them. Recovered samples after the last
-sample of column ``length - 1`` belong to no sector.
+``qe``, so the next sector can start 21 clocks after it. Those 81 to 84 ADC
+samples fall at the start of the next sector's preamble on the media, so the
+preamble and the sync window must allow for them. Recovered samples after
+the last sample of column ``length - 1`` belong to no sector.
+
+The NCO follows the media, so a missed sector ends where its data ends at
+the frequency the loop has learned, and that frequency carries into the next
+sector's sync window. The doubled clocks stand in for the part of the sector
+that passed before its run started: the 21 clocks between the previous
+sector's extent end and this sector's start, and the ``qv`` clocks of a late
+run. A sector after a missed mark therefore starts as far into its preamble
+as the missed sector started into its own, to within a few samples, which
+is where it would have started after a found mark. The count goes on
+after the window has closed, and the window's end bounds ``qe`` only for a
+sector shorter than its window. A missed sector that is aborted at or before
+``qe`` ends at the abort (see `Abort`_), and the count has no effect.
+
+Example: a dual-reader sector with ``nco_step = 0x4CCCCD`` (1.2 samples), a
+256-column preamble and 32,768 data columns starts with its context valid
+(``qv = 0``), so ``K`` is 33,040. Its first 21 clocks hold 70 instants, which
+count 140, and each later clock adds about 3.33, so with no offset the count
+reaches ``K`` in about clock 9,890, 84 samples before sample
+``K * 1.2``. At a frequency offset of +0.1% (the ADC 0.1% fast against the
+media) the loop's steps are 0.1% longer, and ``qe`` comes about 10 clocks
+(40 samples) later, as does the end of the sector's data.
+
+Note that ``qe`` of a missed sector follows from the count and the window
+alone, not from the clock in which the window was seen to close. Should the
+count still be off, for example after a loop slip, the next sector's mark
+moves in its window by as much. The reset values of the window allow for the
+drift of the longest sector at a 0.1% offset (`Configuration registers`_).
 
 Status bits from the sequencer (``sec_status_i``, for example ``NO_SLOT``) go
 into the sector's closing beat. The front end adds ``SYNC_MISS`` when the
