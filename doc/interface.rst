@@ -413,6 +413,8 @@ in the same way, with ``sec_abort_o`` in the clock after the fall. A
 the front end sends nothing for it. The next descriptor to arrive is consumed by it and is
 retired as an empty packet with ``DESC_LATE`` under its own tag. A
 descriptor taken in clock a is too late when the gate is low in clock a+1.
+A read whose gate rises while a datapath reset is pending gets no sector and
+owes its first descriptor in the same way (step 1 of `Datapath reset`_).
 
 Retired descriptors
 ~~~~~~~~~~~~~~~~~~~
@@ -516,10 +518,20 @@ no sector at any later rise of the gate, and retires every descriptor it
 takes as if each read's sector had been late, the first descriptor of each
 read with ``DESC_LATE`` and the rest of the read with ``ABANDONED``. Only a
 datapath reset written while ``STATUS.PAIR_LOST`` is set ends this. In its
-``flush_o`` clock the count of owed descriptors is zero and
-``STATUS.PAIR_LOST`` is low, and descriptors taken after it pair with the
-reads that follow. Software should therefore offer only descriptors of
-reads that start after the reset.
+first ``flush_req_o`` clock the count of owed descriptors is zero and
+``STATUS.PAIR_LOST`` is low. A read whose gate rises from that clock on
+while the flush is still pending is owed a descriptor like any read that
+starts during a flush (see `Datapath reset`_), and the reads after the flush
+pair with the descriptors that follow. Software should therefore offer only
+descriptors of reads that start after the reset was written, including those
+that start during the flush.
+
+Example: ``STATUS.PAIR_LOST`` is set and the output has been held not ready
+for a while. ``CTRL.DP_RESET`` is written, ``flush_req_o`` rises in clock
+10,000, and the output stays stalled until clock 15,000, so ``flush_o``
+comes after that. A read whose gate rises in clock 11,000 gets no sector and
+is owed. Its descriptor, taken after ``flush_o``, is retired ``DESC_LATE``,
+and the next read pairs with the descriptor after it.
 
 Errors and their outcomes
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -542,7 +554,8 @@ Errors and their outcomes
        descriptor is retired ``DESC_LATE`` and the rest of its read
        ``ABANDONED``.
    * - A sector becomes ``DESC_LATE`` while 255 are owed
-     - Pairing is given up until a datapath reset (``STATUS.PAIR_LOST``).
+     - Pairing is given up until a datapath reset is requested
+       (``STATUS.PAIR_LOST``).
    * - Gate falls in the clock of ``sec_end_i``
      - The sector ends normally, with no ``sec_abort_o`` and no next sector.
        The rest of an unfinished read is ``ABANDONED``.
@@ -626,8 +639,13 @@ registers, tables, counters and status FIFO alone. The sequence is:
 1. ``flush_req_o`` rises two clocks after the setup phase of the write, and
    ``desc_ready_o`` and ``retire_valid_o`` go low with it. No sector starts
    while ``flush_req_o`` is high. A read whose gate rises in that time gets
-   no sector and is treated like a ``DESC_LATE`` sector, so its descriptor
-   does not pair with a later read.
+   no sector and is counted as owed, like a ``DESC_LATE`` sector, so its
+   descriptor is retired ``DESC_LATE`` and does not pair with a later read.
+   The flush can stay pending for as long as the output holds its beat, and
+   every rise in that time counts. A reset written while pairing is given
+   up clears ``STATUS.PAIR_LOST`` and the owed count as ``flush_req_o``
+   rises (see `Sectors in flight`_), so the rises during its flush count
+   too.
 2. The output stage lets the beat it presents finish its handshake. If a
    packet is still open at the port, the output stage closes it with one more
    beat that has ``TKEEP`` all zero and ``TLAST`` set. Its status is
@@ -1014,8 +1032,8 @@ Writing 0 to a ``CTRL`` bit has no effect.
    * - 3
      - ``PAIR_LOST``
      - Pairing of sectors and descriptors has been given up (see `Sectors in
-       flight`_). Low from the ``flush_o`` clock of a datapath reset written
-       while it is set.
+       flight`_). Low from the first ``flush_req_o`` clock of a datapath
+       reset written while it is set.
    * - 12:8
      - ``STAT_LEVEL``
      - Records in the status FIFO, 0 to 16.
