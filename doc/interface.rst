@@ -1985,7 +1985,9 @@ that passed before its run started: the 21 clocks between the previous
 sector's extent end and this sector's start, and the ``qv`` clocks of a late
 run. A sector after a missed mark therefore starts as far into its preamble
 as the missed sector started into its own, to within a few samples, which
-is where it would have started after a found mark. The count goes on
+is where it would have started after a found mark. Only a late run whose
+count reaches ``K`` while it still counts twice, a sector shorter than about
+``2 * qv + 21`` clocks, ends later than it would have on time. The count goes on
 after the window has closed, and the window's end bounds ``qe`` only for a
 sector shorter than its window. A missed sector that is aborted at or before
 ``qe`` ends at the abort (see `Abort`_), and the count has no effect.
