@@ -471,12 +471,12 @@ FE_RESET = {
     "trk_kp_shift": 6,
     "trk_ki_shift": 7,
     "acq_len": 96,
-    "preamble_len": 128,
+    "preamble_len": 256,
     "sync_pattern": 0xA3C5,
     "sync_mask": 0xFFFF,
     "sync_tol": 2,
-    "sync_win_start": 64,
-    "sync_win_len": 256,
+    "sync_win_start": 156,
+    "sync_win_len": 176,
     "r1_phase": 0,
     "slip_thresh": 50,
     "slip_len": 10,
@@ -493,6 +493,8 @@ LOOP_DELAY = 12
 # (interp_study.py --design)
 FARROW_ROWS = ((-43, -8, 61, -19), (66, -115, 62, -5), (-23, 59, -60, 24))
 END_LATENCY = 20
+# Clocks from a sector's extent end to the next sector's start
+CHAIN_GAP = END_LATENCY + 1
 RUN_TAIL = 20
 CARRY_LAG = 19
 PHASE_ONE = 1 << 22
@@ -840,8 +842,11 @@ def frontend_sector(afe, cfg, mode, length, qv=0, qa=None, integ0=0, carried=Fal
     win_lo = cfg["sync_win_start"]
     win_hi = win_lo + cfg["sync_win_len"]
     qe = None
-    nominal = ((cfg["preamble_len"] + 16 + length) * spc * cfg["nco_step"]) >> 22
-    miss_end = max(-(-max(nominal, win_hi) // 4) - 1, qv)
+    # A missed sector ends on its own NCO's count of preamble, mark and data samples
+    nominal = (cfg["preamble_len"] + 16 + length) * spc
+    counted = 0
+    doubled_end = 2 * qv + CHAIN_GAP
+    window_clock = -(-win_hi // 4) - 1
 
     def slip_update(late, prop):
         """Excess phase X of the loop against the slow trend of its own integrator."""
@@ -933,6 +938,8 @@ def frontend_sector(afe, cfg, mode, length, qv=0, qa=None, integ0=0, carried=Fal
                     ks = k
                     last = ks + length if not srtr else ks + 2 * length + 1
         phase = phase + count * step - PHASE_WRAP
+        # The first clocks count twice, for the part of the sector before the run
+        counted += count * (2 if q < doubled_end else 1)
         if mode == MODE_DUAL:
             total >>= 1
         errors[q] = total
@@ -941,9 +948,9 @@ def frontend_sector(afe, cfg, mode, length, qv=0, qa=None, integ0=0, carried=Fal
         if ks is None and not closed and all_late:
             closed = True
 
-        # A missed mark ends on the nominal extent, not when the window is seen to close
-        if ks is None and q == miss_end:
-            qe = miss_end
+        # A missed mark ends on the count, not when the window is seen to close
+        if ks is None and qe is None and counted >= nominal and q >= window_clock:
+            qe = q
         if ks is not None and qe is None and len(y[0]) > last:
             qe = clock_of[last]
 

@@ -580,7 +580,7 @@ def marked_stream(mark, position, total, rng, spacing=1):
 
 def test_nco_example_instants():
     afe = afe_from_samples(np.zeros(4 * 50, dtype=np.int64))
-    cfg = quiet_cfg(nco_step=0x4CCCCD, sync_win_start=64, sync_win_len=16)
+    cfg = quiet_cfg(nco_step=0x4CCCCD, preamble_len=0, sync_win_start=64, sync_win_len=16)
     out = model.frontend_sector(afe, cfg, 2, 10)
     first = out["instants"][:7]
     assert first[:4] == [(0, 0), (1, 51), (2, 102), (3, 153)]
@@ -720,11 +720,12 @@ def test_conventional_detector_drops_weak_terms_after_acquisition():
     assert any(out["errors"][q] != int(e[4 * q - 1 : 4 * q + 3].sum()) for q in range(3, model.LOOP_DELAY))
 
 
-def test_missed_mark_ends_on_the_formula_not_the_window_close():
+def test_missed_mark_ends_on_the_count_not_the_window_close():
     # All -1 samples never match and leave the loop idle, so clock q holds
-    # samples 4q to 4q + 3. The window ends at sample 121, so clock 30 still
-    # has sample 120 inside it and the window is seen to close in clock 31,
-    # while the formula gives qe = ceil(121 / 4) - 1 = 30.
+    # samples 4q to 4q + 3. The 24 samples of the sector are counted by
+    # clock 2, but the window ends at sample 121, so clock 30 still has
+    # sample 120 inside it and the window is seen to close in clock 31,
+    # while the rule gives qe = ceil(121 / 4) - 1 = 30.
     x0 = -np.ones(4 * 40, dtype=np.int64)
     cfg = quiet_cfg(preamble_len=0, sync_tol=0, sync_win_start=64, sync_win_len=57)
     afe = afe_from_samples(x0)
@@ -738,9 +739,37 @@ def test_missed_mark_ends_on_the_formula_not_the_window_close():
     inside = model.frontend_sector(afe, cfg, 2, 8, qa=30)
     assert inside["status"] == model.ST_TRUNCATED
 
-    # A context that comes after the window makes qe the run start
-    late = model.frontend_sector(afe[:, :36], cfg, 2, 8, qv=35)
-    assert late["qe"] == 35 and late["status"] == model.ST_SYNC_MISS
+    # A run that starts after the window ends on its count, eight a clock
+    late = model.frontend_sector(afe[:, :38], cfg, 2, 8, qv=35)
+    assert late["qe"] == 37 and late["status"] == model.ST_SYNC_MISS
+
+
+@pytest.mark.parametrize("qv,qe", [(0, 78), (1, 78), (10, 78), (28, 78), (40, 89)])
+def test_missed_mark_counts_the_clocks_before_the_run_twice(qv, qe):
+    # 400 samples, one instant a sample: the first 2 qv + 21 clocks count 8
+    # each, the rest 4, so a run from any qv ends 84 samples before sample
+    # 400. A run that starts at 40 is still counting twice there and ends later.
+    x0 = -np.ones(4 * 200, dtype=np.int64)
+    cfg = quiet_cfg(preamble_len=0, sync_tol=0, sync_win_start=64, sync_win_len=57)
+    out = model.frontend_sector(afe_from_samples(x0), cfg, 2, 384, qv=qv)
+    assert out["qe"] == qe and out["status"] == model.ST_SYNC_MISS
+
+
+@pytest.mark.parametrize("offset", [-0.001, 0.0, 0.001])
+def test_missed_mark_ends_on_its_own_instants(offset):
+    # A sector whose run is idle at a step off nominal ends where its own
+    # instants reach the count
+    x0 = -np.ones(4 * 4000, dtype=np.int64)
+    step = int(0x4CCCCD * (1 + offset))
+    cfg = quiet_cfg(nco_step=step, preamble_len=256, sync_tol=0, sync_win_start=156, sync_win_len=176)
+    out = model.frontend_sector(afe_from_samples(x0), cfg, 2, 12000)
+    clocks = [n // 4 for n, _ in out["instants"]]
+    weights = [2 if q < model.CHAIN_GAP else 1 for q in clocks]
+    total = 256 + 16 + 12000
+    before = sum(w for q, w in zip(clocks, weights) if q < out["qe"])
+    assert before < total <= sum(weights)
+    assert out["qe"] == clocks[-1]
+    assert 0 <= total * step / model.PHASE_ONE - 84 - 4 * out["qe"] < 8
 
 
 @pytest.mark.parametrize("position", [101, 102, 103, 104])
@@ -772,9 +801,11 @@ def test_sync_tolerance_and_window():
     assert not strict["sync_found"]
     assert strict["status"] == model.ST_SYNC_MISS
 
-    # The nominal extent decides the end of a missed sector
-    nominal = (128 + 16 + 50) * 1
-    assert strict["qe"] == max(-(-max(nominal, 160) // 4) - 1, 0)
+    # The count of its own instants decides the end of a missed sector
+    clocks = [n // 4 for n, _ in strict["instants"]]
+    counted = sum(2 if q < model.CHAIN_GAP else 1 for q in clocks)
+    assert counted >= 256 + 16 + 50 > counted - (2 if strict["qe"] < model.CHAIN_GAP else 1) * clocks.count(strict["qe"])
+    assert strict["qe"] == clocks[-1] > 40
     outside = model.frontend_sector(afe_from_samples(x0), quiet_cfg(sync_pattern=mark, sync_tol=2, sync_win_start=64, sync_win_len=86), 2, 50)
     assert not outside["sync_found"]
 
@@ -857,8 +888,9 @@ def test_back_to_back_sectors_follow_the_extent():
     packets = model.sequence(afe, gate, [descriptor(3, 7, last=0), descriptor(4, 8, last=1)], [])
     assert [p["desc"]["tag"] for p in packets] == [7, 8]
     assert packets[0]["start"] == 101
-    nominal = 128 + 16 + 300
-    qe = -(-nominal // 4) - 1
+    # One instant a sample, and the first 21 clocks count twice
+    nominal = 256 + 16 + 300
+    qe = -(-nominal // 4) - 1 - model.CHAIN_GAP
     assert packets[0]["fe"]["qe"] == qe
     assert packets[1]["start"] == 101 + qe + 21
     assert all(p["fe"]["status"] == model.ST_SYNC_MISS for p in packets)
@@ -1015,10 +1047,10 @@ def test_datapath_reset_abandons_the_rest_of_the_read():
     gate = gate_window(900, 100, 850)
     descs = [descriptor(3, 256, last=0), descriptor(4, 257, last=0), descriptor(5, 258, last=1)]
 
-    # flush_req rises in clock 301, inside sector 257 (clocks 232 to 363)
+    # flush_req rises in clock 301, inside sector 257 (clocks 243 to 384)
     packets = model.sequence(afe, gate, descs, [(300, 0x0008, 1)])
     assert [p["desc"]["tag"] for p in packets] == [256, 257, 258]
-    assert packets[1]["start"] == 232 and not packets[1]["retired"]
+    assert packets[1]["start"] == 243 and not packets[1]["retired"]
     assert packets[2]["retired"] and packets[2]["status"] == model.ST_ABANDONED
 
     # The gate stays high after the reset, so nothing starts until it falls and rises
@@ -1110,7 +1142,7 @@ def test_loop_integrator_is_carried_within_a_read():
     descs = [descriptor(3, 1, last=0), descriptor(4, 2, last=1), descriptor(5, 3, last=1)]
     gate[1600:1700] = False
     # A short acquisition lets the first run reach the narrow gear and pass its own integrator on
-    packets = model.sequence(afe, gate, descs, [(0, 0x0110, (128 << 16) | 12)])
+    packets = model.sequence(afe, gate, descs, [(0, 0x0110, (128 << 16) | 10)])
     first, second, third = packets
     assert first["integ0"] == 0
     assert first["fe"]["learned"]
@@ -1133,7 +1165,7 @@ def test_gate_fall_in_the_end_clock_gives_a_fresh_run_at_the_next_rise():
     afe = rng.integers(-60, 60, (2, 3000, 4))
     gate = gate_window(3000, 100, 2950)
     descs = [descriptor(3, 1, last=0), descriptor(4, 2, last=1), descriptor(5, 3, last=1)]
-    writes = [(0, 0x0110, (128 << 16) | 12)]
+    writes = [(0, 0x0110, (128 << 16) | 10)]
     first = model.sequence(afe, gate, descs, writes)[0]
     assert model.carry_integ(first["fe"], first["fe"]["qe"] + 21)[0] != 0
 
