@@ -10,7 +10,6 @@ module srdc_nco
     input  logic  [              3:1][PosW-1:0] step_nom_i,
     input  logic  [              4:1][PosW-1:0] step_loop_i,
     input  logic  [          MuW-1:0]           r1_phase_i,
-    input  logic  [      SecClkW-1:0]           end_clk_i,
     output logic  [SamplesPerClk-1:0]           valid_o,
     output logic  [SamplesPerClk-1:0][     1:0] pos0_o,
     output logic  [SamplesPerClk-1:0][ MuW-1:0] mu0_o,
@@ -18,8 +17,7 @@ module srdc_nco
     output logic  [SamplesPerClk-1:0][ MuW-1:0] mu1_o,
     output logic  [      SmpIdxW-1:0]           kbase_o,
     output logic  [      SecClkW-1:0]           sec_clk_o,
-    output mark_t                               mark_o,
-    output logic                                nom_end_o
+    output mark_t                               mark_o
 );
   `include "srdc_assert.svh"
 
@@ -29,7 +27,6 @@ module srdc_nco
   logic [SecClkW-1:0] sec_clk_q, sec_idx;
   logic [SmpIdxW-1:0] kbase_q, kbase;
   logic [3:0] run_clk_q, run_idx;
-  logic nom_end_seen_q;
   logic running;
 
   assign running = mark_i.run;
@@ -85,19 +82,17 @@ module srdc_nco
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phase_q <= '0;
+      phase_q   <= '0;
       sec_clk_q <= '0;
       run_clk_q <= '0;
       use_nom_q <= 1'b1;
-      kbase_q <= '0;
-      nom_end_seen_q <= 1'b0;
+      kbase_q   <= '0;
     end else if (flush_i) begin
-      phase_q <= '0;
+      phase_q   <= '0;
       sec_clk_q <= '0;
       run_clk_q <= '0;
       use_nom_q <= 1'b1;
-      kbase_q <= '0;
-      nom_end_seen_q <= 1'b0;
+      kbase_q   <= '0;
     end else begin
       sec_clk_q <= (&sec_idx) ? sec_idx : sec_idx + 1'b1;
       if (running) begin
@@ -106,18 +101,8 @@ module srdc_nco
         use_nom_q <= 32'(run_next) < TimingLag;
         kbase_q   <= kbase + SmpIdxW'(count);
       end
-      if (mark_i.run_start) begin
-        nom_end_seen_q <= 1'b0;
-      end
-      if (nom_end_o) begin
-        nom_end_seen_q <= 1'b1;
-      end
     end
   end
-
-  // Window end of a missed sector, first running clock at or past end_clk_i
-  logic nom_end_d;
-  assign nom_end_d = running && (sec_idx >= end_clk_i) && (mark_i.run_start || !nom_end_seen_q);
 
   // Stage B outputs
   logic [SamplesPerClk-1:0][MuW:0] mu1_sum;
@@ -130,16 +115,13 @@ module srdc_nco
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_o <= '0;
-      mark_o <= '0;
-      nom_end_o <= 1'b0;
+      mark_o  <= '0;
     end else if (flush_i) begin
       valid_o <= '0;
-      mark_o <= '0;
-      nom_end_o <= 1'b0;
+      mark_o  <= '0;
     end else begin
       valid_o <= in_clk;
-      mark_o <= mark_i;
-      nom_end_o <= nom_end_d;
+      mark_o  <= mark_i;
     end
   end
 

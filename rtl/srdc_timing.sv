@@ -56,9 +56,8 @@ module srdc_timing
   `include "srdc_assert.svh"
 
   localparam int unsigned ExtColW = LenW + 3;
-  localparam int unsigned ExtProdW = ExtColW + 12;
-  localparam int unsigned ExtSmpW = ExtColW + PhaseW - PhaseFrac + 1;
   localparam int unsigned WinEndW = LenW + 1;
+  localparam int unsigned ChainGap = 21;
   localparam int unsigned InterpLat = 7;
   localparam int unsigned AsmLag = 3;
 
@@ -174,28 +173,19 @@ module srdc_timing
       };
   assign ing_cfg_o = cfg_q;
 
-  // Nominal extent of a missed sector, in clocks
+  // Extent of a missed sector, counted on the NCO's own instants
   logic [ExtColW-1:0] ext_cols_q;
-  logic [ExtProdW-1:0] ext_lo_q;
-  logic [ExtProdW-1:0] ext_hi_q;
-  logic [ExtSmpW-1:0] ext_smp_q;
   logic [WinEndW-1:0] win_end;
+  logic [  WinEndW:0] win_clks;
   logic [SecClkW-1:0] end_clk_q;
-  logic [ExtSmpW-1:0] ext_max;
-  logic [ExtSmpW:0] ext_clks;
 
   assign win_end  = WinEndW'(cfg_q.sync_win_start) + WinEndW'(cfg_q.sync_win_len);
-  assign ext_max  = (ext_smp_q > ExtSmpW'(win_end)) ? ext_smp_q : ExtSmpW'(win_end);
-  assign ext_clks = ((ExtSmpW + 1)'(ext_max) + 3) >> 2;
+  assign win_clks = ((WinEndW + 1)'(win_end) + 3) >> 2;
 
   always_ff @(posedge clk_i) begin
     ext_cols_q <= (ExtColW'(cfg_q.preamble_len) + ExtColW'(SyncLenCols) + ExtColW'(length_q)) <<
                   srtr;
-    ext_lo_q <= ExtProdW'(ext_cols_q) * ExtProdW'(cfg_q.nco_step[11:0]);
-    ext_hi_q <= ExtProdW'(ext_cols_q) * ExtProdW'(cfg_q.nco_step[23:12]);
-    ext_smp_q <= ExtSmpW'((((ExtProdW + 12)'(ext_hi_q) << 12) + (ExtProdW + 12)'(ext_lo_q)) >>
-                          PhaseFrac);
-    end_clk_q <= (ext_clks == '0) ? '0 : SecClkW'(ext_clks - 1'b1);
+    end_clk_q <= (win_clks == '0) ? '0 : SecClkW'(win_clks - 1'b1);
   end
 
   // Nominal step
@@ -274,7 +264,6 @@ module srdc_timing
   logic [SmpIdxW-1:0] kbase_b;
   logic [SecClkW-1:0] sec_clk_b;
   mark_t mark_b;
-  logic nom_end_b;
 
   srdc_nco u_nco (
       .clk_i      (clk_i),
@@ -284,7 +273,6 @@ module srdc_timing
       .step_nom_i (step_nom_q),
       .step_loop_i(step_loop),
       .r1_phase_i (cfg_q.r1_phase),
-      .end_clk_i  (end_clk_q),
       .valid_o    (valid_b),
       .pos0_o     (pos0_b),
       .mu0_o      (mu0_b),
@@ -292,8 +280,7 @@ module srdc_timing
       .mu1_o      (mu1_b),
       .kbase_o    (kbase_b),
       .sec_clk_o  (sec_clk_b),
-      .mark_o     (mark_b),
-      .nom_end_o  (nom_end_b)
+      .mark_o     (mark_b)
   );
 
   // Stage B, taps, flags and window test per instant
@@ -330,6 +317,49 @@ module srdc_timing
 
   // The window has closed once every instant of a clock lies past it
   assign closed_b = mark_b.run && ((past_win_b | ~valid_b) == '1);
+
+  // End of a missed sector
+  // The instants of the first 2 qv + 21 clocks count twice. They stand in for the clocks of the
+  // sector before its run, so a missed sector ends about where its data ends on the media.
+  logic [ExtColW-1:0] count_left_q, count_left;
+  logic [SecClkW:0] doubled_end_q;
+  logic [3:0] count_inc;
+  logic count_done_q, miss_sent_q;
+  logic count_done, miss_end_b;
+
+  always_comb begin
+    count_inc = 4'($countones(valid_b));
+    if (mark_b.run_start || ({1'b0, sec_clk_b} < doubled_end_q)) begin
+      count_inc = count_inc << 1;
+    end
+    count_left = mark_b.run_start ? ext_cols_q : count_left_q;
+    count_done = (count_done_q && !mark_b.run_start) ||
+                 ((count_left >> 4) == '0 && count_left[3:0] <= count_inc);
+  end
+
+  assign miss_end_b = mark_b.run && count_done && (sec_clk_b >= end_clk_q) &&
+                      (mark_b.run_start || !miss_sent_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_left_q  <= '0;
+      doubled_end_q <= '0;
+      count_done_q  <= 1'b0;
+      miss_sent_q   <= 1'b0;
+    end else if (flush_i) begin
+      count_left_q  <= '0;
+      doubled_end_q <= '0;
+      count_done_q  <= 1'b0;
+      miss_sent_q   <= 1'b0;
+    end else if (mark_b.run) begin
+      count_left_q <= count_done ? '0 : count_left - ExtColW'(count_inc);
+      count_done_q <= count_done;
+      miss_sent_q  <= miss_end_b || (miss_sent_q && !mark_b.run_start);
+      if (mark_b.run_start) begin
+        doubled_end_q <= ({1'b0, sec_clk_b} << 1) + (SecClkW + 1)'(ChainGap);
+      end
+    end
+  end
 
   // Interpolators
   logic [SamplesPerClk-1:0] valid_y, valid_y1;
@@ -377,7 +407,7 @@ module srdc_timing
           in_win: in_win_b,
           kbase: kbase_b,
           mark: mark_b,
-          nom_end: nom_end_b,
+          nom_end: miss_end_b,
           closed: closed_b
       };
 

@@ -58,7 +58,6 @@ module srdc_counters_tb;
   logic [SmpIdxW-1:0] nco_kbase;
   logic [SecClkW-1:0] sec_clk;
   mark_t nco_mark;
-  logic nco_nom_end;
 
   srdc_nco u_nco (
       .clk_i(clk_i),
@@ -70,7 +69,6 @@ module srdc_counters_tb;
         PosW'(4) << PhaseFrac, PosW'(3) << PhaseFrac, PosW'(2) << PhaseFrac, PosW'(1) << PhaseFrac
       }),
       .r1_phase_i('0),
-      .end_clk_i('1),
       .valid_o(nco_valid),
       .pos0_o(nco_pos0),
       .mu0_o(nco_mu0),
@@ -78,8 +76,7 @@ module srdc_counters_tb;
       .mu1_o(nco_mu1),
       .kbase_o(nco_kbase),
       .sec_clk_o(sec_clk),
-      .mark_o(nco_mark),
-      .nom_end_o(nco_nom_end)
+      .mark_o(nco_mark)
   );
 
   int errors = 0;

@@ -29,6 +29,8 @@ TESTS = [
     ("slip", 17),
     ("gate_rise", 18),
     ("integ_clamp", 19),
+    ("miss_fast", 20),
+    ("miss_slow", 21),
 ]
 
 # Cases that may fail without failing the run, each with its reason

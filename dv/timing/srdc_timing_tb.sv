@@ -800,6 +800,22 @@ module srdc_timing_tb;
         end
         sawtooth = 1'b1;
       end
+      "miss_fast", "miss_slow": begin
+        // Missed marks, one on time and one with a late context, each followed by a sector whose
+        // window is narrowed to where its mark lies after a found one. The first sector starts at
+        // its preamble, so it is found to give the second the lag of a chained start.
+        if (test_name == "miss_slow") freq_offset = -0.001;
+        sectors[num_sectors++] = new_sector(ModeDual, 2000, 250);
+        for (int i = 1; i < 5; i++) begin
+          sectors[num_sectors] = new_sector(ModeDual, (i < 3) ? 6000 : 2500, 250 + i);
+          if (i % 2 == 1) begin
+            sectors[num_sectors].destroy_mark = 1'b1;
+            sectors[num_sectors].cfg.sync_tol = 4'd0;
+          end
+          if (i == 3) sectors[num_sectors].ctx_delay = 30;
+          num_sectors++;
+        end
+      end
       "slip": begin
         // 0.55 of a column in the second sector, which takes the first one's integrator over.
         // The loop settles a column off, 0.45 of a column the other way.
@@ -819,6 +835,10 @@ module srdc_timing_tb;
       place_window(s, lag);
       // A destroyed mark must not be matched in the data that follows it
       if (sectors[s].destroy_mark) sectors[s].cfg.sync_win_len = 16'd128;
+      if (test_name inside {"miss_fast", "miss_slow"} && s > 0 && !sectors[s].destroy_mark) begin
+        sectors[s].cfg.sync_win_start = sectors[s].cfg.sync_win_start + 16'd96;
+        sectors[s].cfg.sync_win_len   = 16'd48;
+      end
     end
   endtask
 
