@@ -45,9 +45,8 @@ package srdc_tb_regs_pkg;
   // before the sector starts, so it is placed 4 samples earlier to give the first sector the same lag.
   localparam real StartLagSamples = 82.0;
   localparam real GateLeadSamples = 4.0;
-  // A sector after a missed mark starts about 84 samples later in its preamble than one after a
-  // found mark, because the nominal extent counts from the sector start. The window is opened that
-  // much earlier to keep both in step.
+  // The window opens 130 samples before the last mark bit, which leaves room for the drift of a
+  // long sector should a missed sector's count not follow the media.
   localparam int SyncWindowEarly = 130;
   localparam int SyncWindowLate = 24;
 
