@@ -117,7 +117,6 @@ module srdc_sequencer
   logic abandon_d, abandon_q;
   logic [LateCountW-1:0] late_d, late_q;
   logic lost_d, lost_q;
-  logic lost_clear_d, lost_clear_q;
   logic start_q, abort_q;
 
   // Context slots
@@ -256,7 +255,6 @@ module srdc_sequencer
     abandon_d = abandon_q;
     late_d = late_q;
     lost_d = lost_q;
-    lost_clear_d = lost_clear_q;
 
     if (pair || retire_fire) begin
       read_open_d = !queue_head.last;
@@ -290,14 +288,12 @@ module srdc_sequencer
       end
     end
 
-    // Only a datapath reset asked for after the pairing was lost restores it
-    if (fl_state_q == FlIdle && dp_reset_i) begin
-      lost_clear_d = lost_q;
-    end
-    if (flush_take && lost_clear_q) begin
+    // Only a datapath reset asked for after the pairing was lost restores it. It does so as the
+    // flush is requested, not when it completes, because a flush can wait behind a stalled output
+    // for any time, and a read that starts meanwhile must be counted as owed.
+    if (fl_state_q == FlIdle && dp_reset_i && lost_q) begin
       late_d = '0;
       lost_d = 1'b0;
-      lost_clear_d = 1'b0;
     end
   end
 
@@ -486,7 +482,6 @@ module srdc_sequencer
       abandon_q <= 1'b0;
       late_q <= '0;
       lost_q <= 1'b0;
-      lost_clear_q <= 1'b0;
       start_q <= 1'b0;
       abort_q <= 1'b0;
       live_q <= '0;
@@ -514,7 +509,6 @@ module srdc_sequencer
       abandon_q <= abandon_d;
       late_q <= late_d;
       lost_q <= lost_d;
-      lost_clear_q <= lost_clear_d;
       start_q <= start;
       abort_q <= abort;
       live_q <= live_d;
@@ -554,6 +548,11 @@ module srdc_sequencer
   `SRDC_ASSERT(PairOnce, !(pair && retire_fire), clk_i, rst_ni)
   `SRDC_ASSERT(LateCountNoWrap, late_event && late_q == '1 |-> late_d == '1, clk_i, rst_ni)
   `SRDC_ASSERT(NoSectorWhileLost, lost_q |-> !start && !cur_active_q, clk_i, rst_ni)
+  `SRDC_ASSERT(LostEndsAtRequest,
+               fl_state_q == FlIdle && dp_reset_i && lost_q |=> !lost_q && late_q == '0, clk_i,
+               rst_ni)
+  `SRDC_ASSERT(RiseInFlushOwed, gate_rise && fl_state_q == FlRequest && !lost_q |-> late_event,
+               clk_i, rst_ni)
   `SRDC_ASSERT(PairInDeadline, pair_late |-> deadline_left_q != '0, clk_i, rst_ni)
   `SRDC_COVER(CoverDeadline, deadline && !gate_fall && !flush_take, clk_i, rst_ni)
   `SRDC_COVER(CoverPairLost, lost_d && !lost_q, clk_i, rst_ni)

@@ -1148,18 +1148,35 @@ task automatic test_pair_lost();
   wait_idle();
   for (int i = 0; i < 16; i++) rd(AddrStat6, d);
 
-  // A datapath reset restores the pairing
+  // A datapath reset restores the pairing as soon as it is requested. The output holds its beat
+  // for 5,000 clocks, and a read that starts 1,000 clocks into the flush is owed a descriptor.
+  ack_delay = 5000;
   wr(AddrCtrl, 32'h1);
-  wait_cycles_until(100, flush, "flush pulse");
-  expect_eq("pairing restored in the flush clock", pair_lost, 0);
+  wait_cycles_until(10, flush_req, "flush request");
+  expect_eq("pairing restored with the request", pair_lost, 0);
   expect_eq("owed count cleared", u_sequencer.late_q, 0);
+  rd_expect(AddrStatus, 32'h4, 32'hC);
+  tick(1000);
+  starts = start_log.size();
+  read_gate = 1;
+  tick(40);
+  read_gate = 0;
+  tick(2);
+  expect_eq("no start during the flush", start_log.size(), starts);
+  expect_eq("read during the flush owed", u_sequencer.late_q, 1);
+  expect_eq("flush still requested", flush_req, 1);
+  wait_cycles_until(5000, flush, "flush pulse");
+  ack_delay = 3;
   tick(10);
-  rd_expect(AddrStatus, 32'h0, 32'h8);
+  rd_expect(AddrStatus, 32'h0, 32'hC);
+
+  // The owed descriptor is retired, and the next read pairs with the ones after it
   wr(16'h0118, {16'd256, 16'd64});
   wr(AddrStatus, 32'h1_0000);
+  push_desc(172, 40, 1);
   run_read('{170, 171}, '{40, 40});
   wait_idle();
-  check_records('{rec(170), rec(171)}, "after the lost pairing");
+  check_records('{rec(172, DescLate), rec(170), rec(171)}, "after the lost pairing");
 endtask
 
 task automatic run_one(input string name, input string only);
