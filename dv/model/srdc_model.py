@@ -1117,9 +1117,11 @@ BANK_BASE = 0x1000
 BANK_END = 0x1800
 THR_BASE = 0x3000
 DET_RESET = {"llr_shift": 4, "lms_enable": 1}
-# The flush waits for the output port, which the model does not see, so it refuses a read that
-# starts this soon after a datapath reset
+# The flush waits for the output port, which the model does not see. Without the clock of the
+# flush pulse from the stimulus it refuses a read that starts this soon after a datapath reset.
 FLUSH_GUARD = 2000
+# With that clock known it refuses only a read that starts while the FLUSHED records drain
+DRAIN_GUARD = 100
 
 
 class Registers:
@@ -1195,6 +1197,15 @@ def read_stimulus(directory):
     return afe, gate, descs, writes
 
 
+def read_flushes(directory):
+    """Clocks of the flush pulses the testbench saw, or None if it logged none."""
+    try:
+        with open(f"{directory}/flush.txt") as handle:
+            return [int(line) for line in handle if line.strip()]
+    except FileNotFoundError:
+        return None
+
+
 def extent_estimate(desc, cfg):
     spc = 2 if norm_mode(desc["mode"]) == MODE_SRTR else 1
     samples = ((cfg["preamble_len"] + 16 + desc["length"]) * spc * cfg["nco_step"]) >> 22
@@ -1223,11 +1234,13 @@ def run_frontend(afe, sector, qa=None):
         clocks *= 2
 
 
-def sequence(afe, gate, descs, writes, events=None):
+def sequence(afe, gate, descs, writes, events=None, flushes=None):
     """Pairs sectors and descriptors clock by clock and returns the packet
     list in output order. Each item is a sector (with its front-end result)
     or a retired descriptor. The clocks where STATUS.PAIR_LOST rises and
-    falls go to events, if given, as ("pair_lost", clock) and ("paired", clock)."""
+    falls go to events, if given, as ("pair_lost", clock) and ("paired", clock).
+    flushes holds the clocks of the flush pulses, which end each datapath
+    reset, if the stimulus has them."""
     regs = Registers(writes)
     arrivals = sorted(descs, key=lambda d: d["clock"])
     arrival = 0
@@ -1279,20 +1292,30 @@ def sequence(afe, gate, descs, writes, events=None):
         fell = gate_prev and not level
         rose = level and not gate_prev
 
-        # Datapath reset. Every sector paired so far keeps its packet here, and the comparison
-        # drops those the block reports FLUSHED and takes the one open at the port as cut.
-        flushing = regs.flush_at is not None and regs.flush_at <= t < regs.flush_at + FLUSH_GUARD
+        # Datapath reset, from the first flush_req clock to the flush pulse. Every sector paired
+        # so far keeps its packet here, and the comparison drops those the block reports FLUSHED
+        # and takes the one open at the port as cut.
+        pulse = None
+        if regs.flush_at is not None and flushes is not None:
+            pulse = next((f for f in flushes if f > regs.flush_at), None)
+        if pulse is None:
+            pending = False
+            flushing = regs.flush_at is not None and regs.flush_at <= t < regs.flush_at + FLUSH_GUARD
+        else:
+            pending = regs.flush_at <= t < pulse
+            flushing = pulse <= t < pulse + DRAIN_GUARD
+            if t == pulse:
+                last_abort = None
         if t == regs.flush_at:
             carry["sector"] = None
-        # A reset written while pairing is given up clears what is owed, so descriptors taken after
-        # it pair again. The model takes the reset as done at flush_req and refuses descriptors
-        # that come while it may still be flushing.
+        # A reset written while pairing is given up clears what is owed as it is requested, and
+        # an abandoned rest of a read stays abandoned. Without the flush pulse the model refuses
+        # descriptors that come while it may still be flushing.
         if t == regs.flush_at and lost["at"] is not None and lost["at"] < t - 1:
-            if "abandon" in claims:
-                raise NotImplementedError(f"datapath reset at clock {t} ends lost pairing inside a read")
-            if any(regs.flush_at <= d["clock"] < regs.flush_at + FLUSH_GUARD for d in arrivals[arrival:]):
+            if pulse is None and any(regs.flush_at <= d["clock"] < regs.flush_at + FLUSH_GUARD
+                                     for d in arrivals[arrival:]):
                 raise NotImplementedError(f"descriptor taken while the datapath reset at clock {t} ends lost pairing")
-            claims.clear()
+            claims[:] = ["abandon"] if claims and claims[0] == "abandon" else []
             lost["at"] = None
             if events is not None:
                 events.append(("paired", t))
@@ -1304,6 +1327,9 @@ def sequence(afe, gate, descs, writes, events=None):
             current = None
         if flushing and rose:
             raise NotImplementedError(f"read gate rise at clock {t}, {t - regs.flush_at} clocks into a datapath reset")
+        # A read that starts while the flush is pending gets no sector and owes its descriptor
+        if pending and rose and lost["at"] is None:
+            owe_descriptor(t + 1)
         while arrival < len(arrivals) and arrivals[arrival]["clock"] < t:
             queue.append(arrivals[arrival])
             arrival += 1
@@ -1364,7 +1390,7 @@ def sequence(afe, gate, descs, writes, events=None):
         # Sector start
         if fell:
             after_last = False
-        if ((rose and not after_last) or start_next) and lost["at"] is None:
+        if ((rose and not after_last) or start_next) and lost["at"] is None and not pending:
             regs.take_swap()
             tables = {entry: list(words) for entry, words in regs.copies[regs.active].items()}
             thr = dict(regs.thr[regs.active])
@@ -1410,7 +1436,7 @@ def sector_packet(sector, estimate=None):
 
 def run(directory):
     afe, gate, descs, writes = read_stimulus(directory)
-    packets = sequence(afe, gate, descs, writes)
+    packets = sequence(afe, gate, descs, writes, flushes=read_flushes(directory))
     estimates = []
     with open(f"{directory}/expected.txt", "w") as handle:
         for sector in packets:

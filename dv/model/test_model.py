@@ -1135,6 +1135,57 @@ def test_datapath_reset_ends_pair_lost():
     assert [kind for kind, _ in events] == ["pair_lost"]
 
 
+def test_read_during_the_flush_that_ends_pair_lost_is_owed(tmp_path):
+    reads, after = empty_reads(256, 100)
+    flush = after + 200
+    pulse = flush + 5000
+    during = flush + 1000
+    rise = pulse + 500
+    clocks = rise + 1000
+    gate = np.zeros(clocks, dtype=bool)
+    for start, fall in reads:
+        gate[start:fall] = True
+    gate[during:during + 40] = True
+    gate[rise:rise + 800] = True
+
+    # The read during the flush owes its descriptor, and the next read pairs with the one after it
+    descs = [descriptor(pulse + 10, 500, last=1), descriptor(pulse + 11, 501, last=1)]
+    events = []
+    packets = model.sequence(np.zeros((2, clocks, 4), dtype=np.int64), gate, descs, [(flush, 0x0008, 1)],
+                             events, flushes=[pulse])
+    assert events == [("pair_lost", reads[-1][1] + 1), ("paired", flush + 1)]
+    assert [(p["desc"]["tag"], p["retired"]) for p in packets] == [(500, True), (501, False)]
+    assert packets[0]["status"] == model.ST_DESC_LATE
+    assert packets[1]["start"] == rise + 1
+
+    # The flush pulse comes from the stimulus, and without it such a read is refused
+    write_stimulus(tmp_path, np.zeros((2, clocks, 4), dtype=np.int64), gate, descs, [(flush, 0x0008, 1)])
+    assert model.main(["run", str(tmp_path)]) != 0
+    (tmp_path / "flush.txt").write_text(f"{pulse}\n")
+    assert model.main(["run", str(tmp_path)]) == 0
+
+
+def test_reset_that_ends_pair_lost_inside_a_read_keeps_its_rest_abandoned():
+    reads, after = empty_reads(256, 100)
+    flush = after + 300
+    pulse = flush + 50
+    rise = pulse + 400
+    clocks = rise + 1000
+    gate = np.zeros(clocks, dtype=bool)
+    for start, fall in reads:
+        gate[start:fall] = True
+    gate[rise:rise + 800] = True
+
+    # The read of 600 to 602 is being retired when the reset comes, and its rest stays abandoned
+    descs = [descriptor(after + 10, 600, last=0), descriptor(after + 11, 601, last=0)]
+    descs += [descriptor(pulse + 100, 602, last=1), descriptor(pulse + 101, 603, last=1)]
+    packets = model.sequence(np.zeros((2, clocks, 4), dtype=np.int64), gate, descs, [(flush, 0x0008, 1)],
+                             flushes=[pulse])
+    outcome = [(p["desc"]["tag"], p["retired"], p.get("status")) for p in packets]
+    assert outcome == [(600, True, model.ST_DESC_LATE), (601, True, model.ST_ABANDONED),
+                       (602, True, model.ST_ABANDONED), (603, False, None)]
+
+
 def test_loop_integrator_is_carried_within_a_read():
     rng = np.random.default_rng(5)
     afe = rng.integers(-60, 60, (2, 2400, 4))

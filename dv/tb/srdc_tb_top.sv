@@ -44,6 +44,7 @@ module srdc_tb_top;
   int records_fd;
   int eq_banks_fd;
   int bins_fd;
+  int flush_fd;
   int stream_bank;
   media_plant plant;
   read_plan reads[$];
@@ -179,6 +180,11 @@ module srdc_tb_top;
       $fwrite(bins_fd, "%0d %0d %0d\n", play_clock, dut.ctx[dut.bin_slot].desc.tag, dut.bin_value);
   end
 
+  // Clock of every datapath clear, which ends the flush that the model cannot time
+  always @(posedge clk) begin
+    if (rst_n && dut.flush && flush_fd != 0) $fwrite(flush_fd, "%0d\n", play_clock);
+  end
+
   // Nothing is accepted or offered while in reset
   always @(posedge clk) begin
     if (!rst_n && (desc_ready || pready || irq || tvalid)) begin
@@ -197,6 +203,7 @@ module srdc_tb_top;
     if (records_fd != 0) $fclose(records_fd);
     if (eq_banks_fd != 0) $fclose(eq_banks_fd);
     if (bins_fd != 0) $fclose(bins_fd);
+    if (flush_fd != 0) $fclose(flush_fd);
     afe_fd = $fopen({out_dir, "/afe.bin"}, "wb");
     ctrl.log_fd = $fopen({out_dir, "/desc.txt"}, "w");
     apb.log_fd = $fopen({out_dir, "/apb.txt"}, "w");
@@ -204,7 +211,9 @@ module srdc_tb_top;
     records_fd = $fopen({out_dir, "/records.txt"}, "w");
     eq_banks_fd = $fopen({out_dir, "/eq_banks.txt"}, "w");
     bins_fd = $fopen({out_dir, "/bins.txt"}, "w");
-    if (afe_fd == 0 || ctrl.log_fd == 0 || apb.log_fd == 0 || sink.log_fd == 0 || records_fd == 0)
+    flush_fd = $fopen({out_dir, "/flush.txt"}, "w");
+    if (afe_fd == 0 || ctrl.log_fd == 0 || apb.log_fd == 0 || sink.log_fd == 0 || records_fd == 0 ||
+        flush_fd == 0)
       $fatal(1, "cannot open the dump files in %s", out_dir);
   endtask
 
@@ -216,10 +225,12 @@ module srdc_tb_top;
     $fclose(records_fd);
     $fclose(eq_banks_fd);
     $fclose(bins_fd);
+    $fclose(flush_fd);
     afe_fd = 0;
     records_fd = 0;
     eq_banks_fd = 0;
     bins_fd = 0;
+    flush_fd = 0;
     ctrl.log_fd = 0;
     apb.log_fd = 0;
     sink.log_fd = 0;
