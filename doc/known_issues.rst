@@ -261,9 +261,13 @@ Weaknesses
        timing changed the design after its last review and have not had an
        independent review of their own.
    * - Reference model limits
-     - The model refuses a read gate rise within 2,000 clocks of a datapath
-       reset, a datapath reset that ends given-up pairing in the middle of a
-       read, and a descriptor taken during that reset. ``NO_SLOT``,
+     - A flush waits for the output port, which the model does not see, so
+       the model takes the clock of each ``flush_o`` pulse from the
+       testbench's log (``flush.txt``) and refuses a read gate rise in the
+       100 clocks after it, while the ``FLUSHED`` records drain. Without
+       that log it refuses a read gate rise within 2,000 clocks of a
+       datapath reset, and a descriptor taken in that time after a reset
+       that ends given-up pairing. ``NO_SLOT``,
        ``OVERFLOW`` and refused table writes depend on output timing the
        model cannot see, so the runner compares cut packets as prefixes, and
        ``OVERRUN`` packets by tag, status and column count only.
