@@ -7,10 +7,12 @@ set of cases was raised later against the same plan. The parts added after
 that (the loop frequency carried between sectors, the slip counter, the bound
 on sectors in flight, the cut on an elastic-buffer overflow, LMS, the
 estimator and the status kept on a datapath reset) had a third review by
-reading, together with a code review of the RTL. Every case that held is
-listed here with its fix and the test or run that covers it. A test named
-here runs in ``make test`` unless the row says otherwise. "Not built yet"
-means the part is not in the design yet, and the case is in the test plan.
+reading, together with a code review of the RTL. The acquisition and
+pairing changes were reviewed with the plan in a fourth round (R4). Every
+case that held is listed here with its fix and the test or run that covers
+it. A test named here runs in ``make test`` unless the row says otherwise.
+"Not built yet" means the part is not in the design yet, and the case is in
+the test plan.
 
 .. list-table::
    :header-rows: 1
@@ -219,6 +221,41 @@ means the part is not in the design yet, and the case is in the test plan.
      - Minor
      - The output is removed.
      - ``make lint``, ``make elab``
+   * - R4-4
+     - ``STATUS.PAIR_LOST`` set behind a long output stall made the datapath
+       reset that ends it wait for the stalled beat. A read whose gate rose
+       during the flush got no sector, but the owed count was zeroed only
+       when the flush completed, so its descriptor paired with the next
+       read under a clean status and every later read was off by one.
+     - Serious
+     - ``STATUS.PAIR_LOST`` and the owed count clear as the flush is
+       requested, and a gate rise while the flush is pending counts as
+       owed. The model takes the flush pulse from the testbench's log, so
+       it follows a read that starts during the flush.
+     - Top level ``pair_lost_flush`` (``PAIR_LOST``, then a datapath reset
+       behind a long output stall with a read starting during the flush,
+       every later packet checked against its tag), sequencer
+       ``pair_lost`` (flush held 5,000 clocks, read 1,000 clocks into it),
+       the ``LostEndsAtRequest`` and ``RiseInFlushOwed`` assertions, model
+       unit tests of a read during the flush and of a reset inside a read
+       being retired
+   * - R4-5
+     - A missed sector's nominal extent came from ``nco_step`` and ignored
+       the frequency offset. With back-to-back 32,768-column dual-reader
+       sectors at 0.1% slow it was 39.5 samples too long, the next mark fell
+       before its sync window opened, and every later sector of the read
+       missed too.
+     - Serious
+     - A missed sector ends when its own NCO has made the recovered samples
+       of preamble, mark and data, with the instants of the run's first
+       ``2 * qv + 21`` clocks counted twice for the part of the sector
+       before the run. The reset sync window covers 79 samples of drift
+       either way, that of the longest sector at 0.1%, which needs the
+       256-column reset preamble.
+     - Top level ``miss_cascade`` (back-to-back longest sectors at +0.1%
+       and -0.1% with the first mark destroyed, every later mark found),
+       timing ``miss_fast`` and ``miss_slow``, model unit tests of the count
+       and of late runs
 
 Cases found by tests and probes
 -------------------------------

@@ -80,7 +80,12 @@ Unit testbenches
        the rest of the read ``ABANDONED`` and nothing more at the later gate
        fall), and a gate fall in qd-1. ``pair_lost`` runs 255 reads without a
        descriptor and a 256th, then checks ``STATUS.PAIR_LOST``, no start,
-       every descriptor retired, and normal pairing after a datapath reset.
+       and every descriptor retired. It then writes a datapath reset whose
+       flush the output holds for 5,000 clocks. ``STATUS.PAIR_LOST`` and the
+       owed count must be clear from the first ``flush_req_o`` clock, and a
+       read that starts 1,000 clocks into the flush must get no sector and
+       be owed, so that its descriptor is retired ``DESC_LATE`` and the next
+       read pairs normally.
        Every test also fails on an abort pulse while the front-end stand-in
        holds no sector.
    * - Timing recovery
@@ -100,7 +105,12 @@ Unit testbenches
        dual-reader and a conventional sector with both integral shifts at 0
        and ``acq_len`` 1, which makes the loop unstable. The integrator must
        sit at its upper and at its lower limit in some clocks, and the lanes
-       must match the model. The plant passes every pulse through the
+       must match the model. ``miss_fast`` and ``miss_slow`` (+0.1% and
+       -0.1%) run a missed 6,000-column sector on time and a missed
+       2,500-column sector whose context comes 30 clocks late, each followed
+       by a sector whose sync window is cut to 24 samples either side of
+       where its mark lies after a found mark, so each later mark is found
+       only if the missed sector ended on its own count. The plant passes every pulse through the
        top-level plant's anti-aliasing filter and quantizes at its ADC gain
        of 38. Media and noise come from the testbench's own random source,
        so a seed gives the same samples in the plain and the coverage build.
