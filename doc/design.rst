@@ -36,6 +36,17 @@ Farrow filter. It finds the sync mark, then assembles columns into beats of
 four columns numbered from the sector's first data column. The exact
 arithmetic is in the interface specification.
 
+A sector whose mark is missed must still end where its data ends, because
+the next sector's sync window counts from that end. We count the sector's
+recovered samples on its own NCO rather than scale its length by
+``nco_step``, so the frequency the loop has learned is in the count. At a
+0.1% offset a 65,535-column sector drifts by 79 samples against the nominal
+step, which is more than the sync window can take at a short preamble. The
+hardware is a 19-bit down-counter in the timing block that takes 0 to 8 per
+clock, with the instants of the first ``2 * qv + 21`` clocks counted twice
+to stand in for the part of the sector before its run, and a compare of the
+sector clock with the end of the sync window.
+
 Whole-chain error floor
 ~~~~~~~~~~~~~~~~~~~~~~~
 
