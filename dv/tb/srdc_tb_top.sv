@@ -182,7 +182,7 @@ module srdc_tb_top;
 
   // Clock of every datapath clear, which ends the flush that the model cannot time
   always @(posedge clk) begin
-    if (rst_n && dut.flush && flush_fd != 0) $fwrite(flush_fd, "%0d\n", play_clock);
+    if (rst_n && dut.flush && flush_fd != 0) $fwrite(flush_fd, "%0d\n", apb.clock);
   end
 
   // Nothing is accepted or offered while in reset
