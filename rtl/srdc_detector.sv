@@ -3,12 +3,15 @@
 // Each segment stream from the equalizer goes to the engine with the fewest
 // columns waiting, and every stream end and every empty sector leaves a record
 // in the dispatch-order FIFO, which the reassembly follows to put the decoded
-// segments back in order on the AXI4-Stream port.
+// segments back in order on the AXI4-Stream port. The equalizer claims a record
+// place before it starts a stream or sends an empty sector, so the FIFO cannot
+// overflow.
 module srdc_detector
   import srdc_pkg::*;
 #(
     parameter int unsigned RecDepth = MaxInFlight + 16,
     parameter int unsigned HdrDepth = 4,
+    localparam int unsigned RecCountW = $clog2(RecDepth + 1),
     localparam int unsigned LoadW = 16,
     localparam int unsigned SegColsW = $clog2(SegMaxCols + 1)
 ) (
@@ -17,9 +20,11 @@ module srdc_detector
     input logic flush_i,
 
     // Segment streams from the equalizer
-    input logic     eq_valid_i,
-    input eq_beat_t eq_beat_i,
-    input seg_hdr_t eq_hdr_i,
+    input  logic     eq_valid_i,
+    input  eq_beat_t eq_beat_i,
+    input  seg_hdr_t eq_hdr_i,
+    output logic     rec_room_o,
+    input  logic     rec_claim_i,
 
     // AXI4-Stream master
     output logic                 m_axis_tvalid_o,
@@ -53,7 +58,7 @@ module srdc_detector
   logic [NumEngines-1:0][StateW-1:0] stp_best;
   seg_hdr_t [NumEngines-1:0] stp_hdr;
 
-  logic [NumEngines-1:0] ob_re, ob_blk_done, ob_blk_seg_last, ob_blk_read, ob_overrun;
+  logic [NumEngines-1:0] ob_re, ob_blk_done, ob_blk_seg_last, ob_blk_read, ob_overrun, ob_room;
   logic [NumEngines-1:0][7:0] ob_raddr;
   logic [NumEngines-1:0][AxisDataW-1:0] ob_rdata;
   logic [NumEngines-1:0][6:0] ob_blk_ncol;
@@ -165,7 +170,8 @@ module srdc_detector
   logic empty_q;
   dispatch_t empty_rec_q, seg_rec, rec_in, rec_head;
   logic rec_push, rec_pop, rec_full, rec_empty;
-  logic [SegColsW-1:0] body_cols;
+  logic [RecCountW-1:0] rec_count;
+  logic [ SegColsW-1:0] body_cols;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -222,10 +228,27 @@ module srdc_detector
       .pop_i  (rec_pop),
       .data_o (rec_head),
       .empty_o(rec_empty),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count_o()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count_o(rec_count)
   );
+
+  // Record places claimed by the equalizer and not yet freed by the reassembly. A claim is made
+  // when a stream or an empty sector is committed, some clocks before its record is pushed.
+  logic [RecCountW-1:0] claimed_q;
+  logic rec_free;
+
+  assign rec_free = rec_pop && !rec_empty;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claimed_q <= '0;
+    end else if (flush_i) begin
+      claimed_q <= '0;
+    end else begin
+      claimed_q <= claimed_q + RecCountW'(rec_claim_i) - RecCountW'(rec_free);
+    end
+  end
+
+  assign rec_room_o = 32'(claimed_q) < RecDepth;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -271,6 +294,7 @@ module srdc_detector
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .flush_i    (flush_i),
+        .blk_room_i (ob_room[e]),
         .col_valid_i(col_valid[e]),
         .col_ready_o(col_ready[e]),
         .col_i      (col[e]),
@@ -306,6 +330,7 @@ module srdc_detector
         .ob_blk_ncol_o    (ob_blk_ncol[e]),
         .ob_blk_seg_last_o(ob_blk_seg_last[e]),
         .ob_blk_read_i    (ob_blk_read[e]),
+        .ob_room_o        (ob_room[e]),
         .overrun_o        (ob_overrun[e])
     );
   end
@@ -391,9 +416,16 @@ module srdc_detector
   `SRDC_ASSERT(SomeEngineHasRoom, beat_start |-> hdr_full != '1, clk_i, rst_ni)
   `SRDC_ASSERT(OneRecordPerClock, !(seg_close && empty_q), clk_i, rst_ni)
   `SRDC_ASSERT(RecordFifoNoOverflow, rec_push |-> !rec_full, clk_i, rst_ni)
+  `SRDC_ASSERT(ClaimOnlyWithRoom, rec_claim_i |-> rec_room_o, clk_i, rst_ni)
+  `SRDC_ASSERT(RecordsWithinClaims, rec_count <= claimed_q, clk_i, rst_ni)
   `SRDC_ASSERT(OneEngineWritten, $onehot0(wr_valid), clk_i, rst_ni)
 
+  // Engines wait for a free output area, so a block is never dropped
+  `SRDC_ASSERT(NoOutputBufferOverrun, ob_overrun == '0, clk_i, rst_ni)
+
   `SRDC_COVER(CoverMergedEos, beat_merge, clk_i, rst_ni)
+  `SRDC_COVER(CoverRecordWait, !rec_room_o, clk_i, rst_ni)
+  `SRDC_COVER(CoverEngineWait, ob_room != '1, clk_i, rst_ni)
   `SRDC_COVER(CoverOverrunSegment, seg_close && close_overrun, clk_i, rst_ni)
 
 endmodule

@@ -10,6 +10,8 @@ module srdc_engine
     input  logic                     clk_i,
     input  logic                     rst_ni,
     input  logic                     flush_i,
+    // Output area free for a block started now
+    input  logic                     blk_room_i,
     // Columns from the engine input buffer
     input  logic                     col_valid_i,
     output logic                     col_ready_o,
@@ -63,6 +65,12 @@ module srdc_engine
   // column of a segment, and whenever no segment is open, a pad step goes out on
   // every clock, so the count always reaches the next slot boundary and the
   // tracebacks keep moving while the engine waits.
+  //
+  // No block starts, in a segment or at its start, while the soft-output unit
+  // has no output area to promise it. The promise is counted when the block's
+  // first step reaches the soft-output unit, StageOut clocks later, and block
+  // starts are at least a slot apart, so the room we register a clock early is
+  // never stale.
   logic                    in_seg_q;
   logic                    ready_q;
   logic                    second_q;
@@ -114,7 +122,7 @@ module srdc_engine
       slot_pos_q <= '0;
     end else begin
       in_seg_q   <= in_seg_d;
-      ready_q    <= in_seg_d || (slot_pos_d == '0);
+      ready_q    <= (slot_pos_d == '0) ? blk_room_i : in_seg_d;
       slot_pos_q <= slot_pos_d;
       if (take) begin
         second_q <= start;
@@ -288,6 +296,8 @@ module srdc_engine
 
   `SRDC_COVER(CoverBackToBack, start && $past(take && col_eos_i), clk_i, rst_ni)
   `SRDC_COVER(CoverGapInSegment, in_seg_q && !take, clk_i, rst_ni)
+  `SRDC_COVER(CoverBlockWaitsForRoom, in_seg_q && col_valid_i && slot_pos_q == '0 && !ready_q,
+              clk_i, rst_ni)
   `SRDC_COVER(CoverStartWaitsForSlot, col_valid_i && col_sos_i && !in_seg_q && !ready_q, clk_i,
               rst_ni)
   `SRDC_COVER(CoverErasedStep, stp_valid_o && stp_erase_o, clk_i, rst_ni)

@@ -27,6 +27,8 @@ module srdc_eq2d
     output logic                                    eq_valid_o,
     output eq_beat_t                                eq_beat_o,
     output seg_hdr_t                                eq_hdr_o,
+    input  logic                                    rec_room_i,
+    output logic                                    rec_claim_o,
     output logic                                    eb_lost_o,
     output logic                                    eb_drop_o
 );
@@ -120,7 +122,9 @@ module srdc_eq2d
       .tok_o           (tok),
       .seg_bank_valid_i(seg_bank_valid_i),
       .seg_bank_i      (seg_bank_i),
-      .seg_bank_pop_o  (seg_bank_pop_o)
+      .seg_bank_pop_o  (seg_bank_pop_o),
+      .rec_room_i      (rec_room_i),
+      .rec_claim_o     (rec_claim_o)
   );
 
   srdc_eq_bank u_bank (

@@ -39,7 +39,9 @@ module srdc_eq_ctrl
     output eq_tok_t                                tok_o,
     input  logic                                   seg_bank_valid_i,
     input  srdc_est_pkg::seg_bank_t                seg_bank_i,
-    output logic                                   seg_bank_pop_o
+    output logic                                   seg_bank_pop_o,
+    input  logic                                   rec_room_i,
+    output logic                                   rec_claim_o
 );
   `include "srdc_assert.svh"
 
@@ -127,7 +129,8 @@ module srdc_eq_ctrl
       && ((seg_q != '0) || (chain_q && cur_copy_q == copy_q));
   assign spare_match = spare_valid_q && (spare_seq_q == sec_seq_q) && (spare_copy_q == copy_q)
       && (spare_bank_q == seg_bank);
-  assign go = (state_q == CtrlSegWait) && seg_exists && seg_bank_ok && (reuse || spare_match);
+  assign go = (state_q == CtrlSegWait) && seg_exists && seg_bank_ok && (reuse || spare_match)
+      && rec_room_i;
 
   // Entries left for a closed sector are dropped, so that one can never stand in front of the
   // next sector's entries and stall it
@@ -164,8 +167,8 @@ module srdc_eq_ctrl
   seg_hdr_t empty_hdr;
   eq_tok_t empty_tok;
 
-  assign empty_from_head   = (state_q == CtrlIdle) && sec_valid_i && sec_i.empty;
-  assign empty_from_sector = (state_q == CtrlSegWait) && seg_none && (seg_q == '0);
+  assign empty_from_head   = (state_q == CtrlIdle) && sec_valid_i && sec_i.empty && rec_room_i;
+  assign empty_from_sector = (state_q == CtrlSegWait) && seg_none && (seg_q == '0) && rec_room_i;
 
   always_comb begin
     empty_hdr = '0;
@@ -215,7 +218,13 @@ module srdc_eq_ctrl
     end
   end
 
-  assign rd_en_o   = issue && !zero;
+  // Every stream and every empty packet takes a dispatch record, so each one claims its place first
+  logic sector_none;
+
+  assign sector_none = seg_none && ((seg_q != '0) || rec_room_i);
+  assign rec_claim_o = go || empty_from_head || empty_from_sector;
+
+  assign rd_en_o = issue && !zero;
   assign rd_addr_o = EbAddrW'(sec_base_q + EbPtrW'(rd_pos_q));
 
   // Sector and segment sequencing
@@ -226,7 +235,7 @@ module srdc_eq_ctrl
 
     unique case (state_q)
       CtrlIdle: begin
-        if (sec_valid_i) begin
+        if (sec_valid_i && (!sec_i.empty || rec_room_i)) begin
           sec_pop_o = 1'b1;
           if (!sec_i.empty) begin
             state_d = CtrlSegWait;
@@ -235,7 +244,7 @@ module srdc_eq_ctrl
       end
 
       CtrlSegWait: begin
-        if (seg_none) begin
+        if (sector_none) begin
           end_pop_o = 1'b1;
           state_d   = CtrlIdle;
         end else if (go) begin
@@ -401,7 +410,7 @@ module srdc_eq_ctrl
 
       if (issue && final_beat && sector_final) begin
         chain_q <= sec_valid_i && !sec_i.empty;
-      end else if (empty_from_head || (state_q == CtrlSegWait && seg_none)) begin
+      end else if (empty_from_head || (state_q == CtrlSegWait && sector_none)) begin
         chain_q <= 1'b0;
       end
 
@@ -442,10 +451,13 @@ module srdc_eq_ctrl
   `SRDC_ASSERT(NoSegmentAfterFirstWithoutBody,
                (state_q == CtrlSegWait && seg_none) |-> (seg_q == '0), clk_i, rst_ni)
   `SRDC_ASSERT(EndPopWithRecord, end_pop_o |-> end_valid_i, clk_i, rst_ni)
+  `SRDC_ASSERT(ClaimWithRoom, rec_claim_o |-> rec_room_i, clk_i, rst_ni)
   `SRDC_ASSERT(SegmentIndexInRange, (state_q != CtrlIdle) |-> (32'(seg_q) < 64), clk_i, rst_ni)
   `SRDC_ASSERT(StateKnown, !$isunknown(state_q), clk_i, rst_ni)
   `SRDC_ASSERT(BankEntryInOrder,
                seg_bank_pop_o && !stale |-> (seg_bank_i.seg == seg_q[SegIdxW-1:0]), clk_i, rst_ni)
+  `SRDC_COVER(CoverWaitForRecord, (state_q == CtrlSegWait) && seg_exists && !rec_room_i, clk_i,
+              rst_ni)
   `SRDC_ASSERT(StaleNotTaken, stale |-> !(go && bank_auto_q && (seg_q != '0)), clk_i, rst_ni)
 
 endmodule

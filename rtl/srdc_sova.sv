@@ -32,6 +32,7 @@ module srdc_sova
     output logic [BlkNcolW-1:0] ob_blk_ncol_o,
     output logic                ob_blk_seg_last_o,
     input  logic                ob_blk_read_i,
+    output logic                ob_room_o,
     output logic                overrun_o
 );
   `include "srdc_assert.svh"
@@ -45,6 +46,8 @@ module srdc_sova
   localparam int unsigned BodyBlocks = SegBody / BlockLen;
   localparam int unsigned WarmupBlocks = SegWarmup / BlockLen;
   localparam int unsigned MaxBlocks = SegMaxCols / BlockLen;
+  localparam int unsigned ObAreas = (1 << ObAddrW) / (BlockLen / ColsPerBeat);
+  localparam int unsigned ClaimW = $clog2(ObAreas) + 2;
 
   // Slot schedule
   logic [ColW-1:0] row_q;
@@ -386,6 +389,25 @@ module srdc_sova
       .overrun_o        (overrun_o)
   );
 
+  // Output areas promised to body blocks that have entered the banks and are not yet read. The
+  // engine starts a block only while one is left, so the buffer never meets a block without room.
+  logic [ClaimW-1:0] claimed_q;
+  logic claim;
+
+  assign claim = real_step && (row_q == '0) && blk_body;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claimed_q <= '0;
+    end else if (flush_i) begin
+      claimed_q <= '0;
+    end else begin
+      claimed_q <= claimed_q + ClaimW'(claim) - ClaimW'(ob_blk_read_i);
+    end
+  end
+
+  assign ob_room_o = 32'(claimed_q) < ObAreas;
+
   // Header fields that only the engine and the reassembly need
   logic unused_hdr;
   assign unused_hdr = ^{stp_hdr_i.empty, stp_hdr_i.has_slot, stp_hdr_i.slot, stp_hdr_i.tag,
@@ -449,6 +471,8 @@ module srdc_sova
   `SRDC_ASSERT(DecodeAfterSeek,
                decode_issue && !decode_load && trace_row == LastRow |-> sought_q[decode_unit],
                clk_i, rst_ni)
+  `SRDC_ASSERT(ClaimsNoWrap, claim |-> claimed_q != '1, clk_i, rst_ni)
+  `SRDC_ASSERT(ReadOfClaimedBlock, ob_blk_read_i |-> claimed_q != '0, clk_i, rst_ni)
   `SRDC_ASSERT(BankFreedAfterDecode,
                slot_start && blk_real_q[slot_q] && blk_body_q[slot_q] |-> decoded_q[slot_q], clk_i,
                rst_ni)

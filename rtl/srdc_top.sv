@@ -114,6 +114,7 @@ module srdc_top
   logic eq_valid;
   eq_beat_t eq_beat;
   seg_hdr_t eq_hdr;
+  logic rec_room, rec_claim;
   logic [2:0] overflow_cols;
   logic overrun;
   logic obuf_overrun;
@@ -284,6 +285,8 @@ module srdc_top
       .eq_valid_o      (eq_valid),
       .eq_beat_o       (eq_beat),
       .eq_hdr_o        (eq_hdr),
+      .rec_room_i      (rec_room),
+      .rec_claim_o     (rec_claim),
       .eb_lost_o       (eb_lost),
       .eb_drop_o       (eb_drop)
   );
@@ -295,6 +298,8 @@ module srdc_top
       .eq_valid_i        (eq_valid),
       .eq_beat_i         (eq_beat),
       .eq_hdr_i          (eq_hdr),
+      .rec_room_o        (rec_room),
+      .rec_claim_i       (rec_claim),
       .m_axis_tvalid_o   (m_axis_tvalid_o),
       .m_axis_tready_i   (m_axis_tready_i),
       .m_axis_tdata_o    (m_axis_tdata_o),

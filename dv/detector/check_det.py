@@ -6,6 +6,7 @@ import pathlib
 import sys
 
 OVERRUN = 1 << 4
+OVERFLOW = 1 << 3
 TRUNCATED = 1 << 2
 
 
@@ -51,6 +52,9 @@ def main():
     parser.add_argument("directory")
     parser.add_argument("--expect-overrun", action="store_true")
     parser.add_argument("--expect-cut", action="store_true", help="the reset must catch sectors in flight")
+    parser.add_argument("--expect-overflow", action="store_true", help="packets may be cut by a full output FIFO")
+    parser.add_argument("--expect-waits", action="store_true",
+                        help="the dispatch must have waited for a record place and an engine for output room")
     args = parser.parse_args()
     run = pathlib.Path(args.directory)
 
@@ -74,8 +78,25 @@ def main():
     if len(got) != len(want):
         errors.append(f"{len(got)} packets, expected {len(want)}")
     overrun_packets = 0
+    overflow_packets = 0
     for number, (mine, theirs) in enumerate(zip(got, want)):
         status = mine[-1][3] >> 16
+        if status & OVERFLOW and args.expect_overflow:
+            # A cut packet is a prefix of the sector and one closing beat with the sector's status
+            overflow_packets += 1
+            overrun_packets += bool(status & OVERRUN)
+            tag = theirs[0][3] & 0xFFFF
+            prefix = [(d, k, 0, u & 0xFFFF) for d, k, _, u in theirs[: len(mine) - 1]]
+            kept = mine[:-1]
+            if status & OVERRUN:
+                prefix = [beat[1:] for beat in prefix]
+                kept = [beat[1:] for beat in kept]
+            wrong_status = (status & ~(OVERFLOW | OVERRUN)) != theirs[-1][3] >> 16
+            if mine[-1][:3] != (0, 0, 1) or mine[-1][3] & 0xFFFF != tag or wrong_status:
+                errors.append(f"packet {number}: cut packet does not close with one empty TLAST beat")
+            elif len(mine) - 1 >= len(theirs) or kept != prefix:
+                errors.append(f"packet {number}: cut packet is not a prefix of the sector")
+            continue
         if status & OVERRUN:
             # Columns lost to an overrun come out erased, so only the shape is checked
             overrun_packets += 1
@@ -97,7 +118,10 @@ def main():
 
     if len(done) != len(got_before) + len(got):
         errors.append(f"{len(done)} completion reports for {len(got_before) + len(got)} packets")
-    if counters.get("overflow_cols", -1) != 0:
+    if args.expect_overflow:
+        if not overflow_packets or counters.get("overflow_cols", 0) == 0:
+            errors.append("no packet was cut by the output FIFO, the test missed its point")
+    elif counters.get("overflow_cols", -1) != 0:
         errors.append(f"output FIFO dropped {counters.get('overflow_cols')} columns")
     if counters.get("obuf_overrun", -1) != 0:
         errors.append("an engine output buffer overran")
@@ -108,10 +132,17 @@ def main():
     if not args.expect_overrun and overrun_packets:
         errors.append(f"{overrun_packets} packets overran")
 
+    if args.expect_waits:
+        for counter, what in (("claim_waits", "dispatch record place"), ("engine_waits", "engine output area")):
+            if counters.get(counter, 0) == 0:
+                errors.append(f"nothing waited for a {what}, the test missed its point")
+
     for line in errors:
         print(f"check_det: {line}")
     verdict = "FAIL" if errors else "PASS"
-    print(f"check_det: {len(got_before)} packets before a reset, {len(got)} after, {overrun_packets} overrun, {verdict}")
+    print(f"check_det: {len(got_before)} packets before a reset, {len(got)} after, {overrun_packets} overrun, {overflow_packets} cut, "
+          f"{counters.get('claim_waits', 0)} clocks waiting for a record place, "
+          f"{counters.get('engine_waits', 0)} with an engine output buffer promised full, {verdict}")
     return 1 if errors else 0
 
 

@@ -87,6 +87,7 @@ def main():
     parser.add_argument("--erase-pct", type=float, default=0.5)
     parser.add_argument("--sigma", type=float, default=3.0)
     parser.add_argument("--flush-after", type=int, default=0, help="datapath reset before this sector")
+    parser.add_argument("--no-slot-empties", action="store_true", help="every empty sector is NO_SLOT")
     args = parser.parse_args()
 
     rng = np.random.default_rng(args.seed)
@@ -111,7 +112,7 @@ def main():
         shift = int(rng.integers(0, 4))
         targets = random_targets(rng)
         if length == 0:
-            status = ST_SYNC_MISS if rng.random() < 0.5 else ST_NO_SLOT
+            status = ST_SYNC_MISS if rng.random() < 0.5 and not args.no_slot_empties else ST_NO_SLOT
             has_slot = status != ST_NO_SLOT
             stim.append(header_line(1, has_slot, slot, tag, status, 0, 1, conv, 0, shift, targets))
             stim.append(beat_line(1, 1, 1, status, []))

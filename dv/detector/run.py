@@ -73,6 +73,11 @@ DET_TESTS = [
     ("det_flush", "--seed 17 --sectors 14 --max-len 2500 --flush-after 7", "+seed=17 +flush_delay=1500", []),
     ("det_flush_early", "--seed 18 --sectors 12 --max-len 4000 --flush-after 6", "+seed=18 +flush_delay=20", ["--expect-cut"]),
     ("det_full_rate", "--seed 16 --lengths 9000,9000,4096", "+seed=16 +gap_pct=0 +ready_pct=100", []),
+    # Output held while slotless empty sectors fill the output FIFO and its closing-beat reserve, so
+    # the reassembly stops, the engines wait for output room and the dispatch for record places
+    ("det_hold", "--seed 19 --no-slot-empties --lengths " + ",".join(["0"] * 300 + ["4096"] * 3 + ["2000"] + ["0"] * 60),
+     "+seed=19 +gap_pct=5 +ready_pct=100 +hold_from=0 +hold_clocks=12000",
+     ["--expect-overrun", "--expect-overflow", "--expect-waits"]),
 ]
 
 

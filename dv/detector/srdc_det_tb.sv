@@ -17,9 +17,14 @@ module srdc_det_tb;
   int unsigned seed = 1;
   int unsigned gap_pct = 15;
   int unsigned ready_pct = 90;
+  int unsigned hold_from = 0;
+  int unsigned hold_clocks = 0;
+  int unsigned claim_waits = 0;
+  int unsigned engine_waits = 0;
   string run_dir = ".";
 
   logic eq_valid;
+  logic rec_room, rec_claim;
   logic flush, flush_req;
   int unsigned flush_delay = 500;
   eq_beat_t eq_beat;
@@ -40,6 +45,8 @@ module srdc_det_tb;
       .eq_valid_i        (eq_valid),
       .eq_beat_i         (eq_beat),
       .eq_hdr_i          (eq_hdr),
+      .rec_room_o        (rec_room),
+      .rec_claim_i       (rec_claim),
       .m_axis_tvalid_o   (tvalid),
       .m_axis_tready_i   (tready),
       .m_axis_tdata_o    (tdata),
@@ -74,6 +81,8 @@ module srdc_det_tb;
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tready <= 1'b0;
+    end else if (cycle >= hold_from && cycle < hold_from + hold_clocks) begin
+      tready <= 1'b0;
     end else begin
       tready <= $urandom_range(99) < ready_pct;
     end
@@ -85,6 +94,7 @@ module srdc_det_tb;
       dropped <= dropped + overflow_cols;
       if (overrun) overruns <= overruns + 1;
       if (obuf_overrun) obuf_overruns <= obuf_overruns + 1;
+      if (u_dut.ob_room != '1) engine_waits <= engine_waits + 1;
       if (tvalid && tready) begin
         $fwrite(fd_out, "%016x %02x %0d %06x\n", tdata, tkeep, tlast, tuser);
         last_progress <= cycle;
@@ -229,6 +239,8 @@ module srdc_det_tb;
     void'($value$plusargs("ready_pct=%d", ready_pct));
     void'($value$plusargs("dir=%s", run_dir));
     void'($value$plusargs("flush_delay=%d", flush_delay));
+    void'($value$plusargs("hold_from=%d", hold_from));
+    void'($value$plusargs("hold_clocks=%d", hold_clocks));
     void'($urandom(seed));
     fd = $fopen({run_dir, "/stim.txt"}, "r");
     fd_out = $fopen({run_dir, "/out.txt"}, "w");
@@ -242,11 +254,12 @@ module srdc_det_tb;
       lines = 0;
       while ($fgets(line, fd) != 0) lines++;
       $rewind(fd);
-      cycle_limit = CycleBase + flush_delay + lines * CyclesPerLine * 100 /
+      cycle_limit = CycleBase + flush_delay + hold_from + hold_clocks + lines * CyclesPerLine * 100 /
           (gap_pct >= 100 ? 1 : 100 - gap_pct) * 100 / (ready_pct == 0 ? 1 : ready_pct);
     end
 
     eq_valid = 1'b0;
+    rec_claim = 1'b0;
     flush = 1'b0;
     flush_req = 1'b0;
     eq_beat = '0;
@@ -269,6 +282,14 @@ module srdc_det_tb;
           while (slots_opened - slots_done >= NumSlots) @(negedge clk);
           slots_opened++;
         end
+        // Every stream and every empty sector claims its dispatch record first, as the equalizer does
+        while (!rec_room) begin
+          claim_waits++;
+          @(negedge clk);
+        end
+        rec_claim = 1'b1;
+        @(negedge clk);
+        rec_claim = 1'b0;
       end else if (kind == "F") begin
         // Datapath reset with sectors still in the engines
         repeat ($urandom_range(flush_delay)) @(negedge clk);
@@ -309,6 +330,8 @@ module srdc_det_tb;
         $fwrite(fd_done, "overflow_cols %0d\n", dropped);
         $fwrite(fd_done, "overrun %0d\n", overruns);
         $fwrite(fd_done, "obuf_overrun %0d\n", obuf_overruns);
+        $fwrite(fd_done, "claim_waits %0d\n", claim_waits);
+        $fwrite(fd_done, "engine_waits %0d\n", engine_waits);
         $fclose(fd_out);
         $fclose(fd_done);
         $display(

@@ -191,6 +191,18 @@ def case_tail_abort(rng):
     return segs, {}
 
 
+# The soft-output unit has no output area for long spells, so blocks wait at their first column
+def case_room(rng):
+    segs = [
+        segment(rng, SEG_MAX, sigma=6.0, first=True),
+        segment(rng, SEG_MAX, sigma=6.0),
+        segment(rng, 130, sigma=6.0, gap_rate=0.1, max_gap=20),
+        segment(rng, 64, sigma=6.0, first=True),
+        segment(rng, 700, sigma=6.0, conv=True),
+    ]
+    return segs, {"room_low_pct": 60, "room_span": 50}
+
+
 CASES = {
     "random": case_random,
     "erasure": case_erasure,
@@ -202,6 +214,7 @@ CASES = {
     "stress": case_stress,
     "abort": case_abort,
     "tail_abort": case_tail_abort,
+    "room": case_room,
 }
 
 

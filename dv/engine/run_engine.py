@@ -2,6 +2,7 @@
 """Build the srdc_engine testbench, run every case and check it against the model."""
 
 import argparse
+import json
 import os
 import subprocess
 import sys
@@ -60,6 +61,9 @@ def main():
             os.remove(dump)
         sim = [os.path.join(obj, "srdc_engine_tb"), f"+stim={os.path.join(cases, name + '.stim')}",
                f"+dump={dump}", "+verilator+rand+reset+2", f"+verilator+seed+{args.seed + index + 1}"]
+        with open(os.path.join(cases, name + ".json")) as f:
+            options = json.load(f)["options"]
+        sim += [f"+{key}={options[key]}" for key in ("room_low_pct", "room_span") if key in options]
         if args.coverage:
             sim.append(f"+verilator+coverage+file+{os.path.join(args.build, name + '.dat')}")
         log = os.path.join(args.build, name + ".log")

@@ -8,6 +8,7 @@ module srdc_engine_tb;
   logic                     clk;
   logic                     rst_n;
   logic                     flush;
+  logic                     blk_room;
   logic                     col_valid;
   logic                     col_ready;
   eq_col_t                  col;
@@ -27,6 +28,7 @@ module srdc_engine_tb;
       .clk_i      (clk),
       .rst_ni     (rst_n),
       .flush_i    (flush),
+      .blk_room_i (blk_room),
       .col_valid_i(col_valid),
       .col_ready_o(col_ready),
       .col_i      (col),
@@ -51,6 +53,29 @@ module srdc_engine_tb;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+  end
+
+  // Output room, taken away for random spans when the case asks for it
+  int unsigned room_low_pct = 0;
+  int unsigned room_span = 1;
+  int unsigned room_left = 0;
+  int unsigned room_waits = 0;
+  logic room_q;
+
+  always @(negedge clk) begin
+    if (room_left == 0) begin
+      blk_room  = $urandom_range(99) >= room_low_pct;
+      room_left = $urandom_range(room_span, 1);
+    end
+    room_left--;
+  end
+
+  always @(posedge clk) begin
+    room_q <= blk_room;
+    if (rst_n && !flush && col_valid && dut.slot_pos_q == '0) begin
+      if (col_ready && !room_q) $error("block started without output room");
+      if (!col_ready && dut.in_seg_q) room_waits++;
+    end
   end
 
   // Step dump
@@ -181,6 +206,8 @@ module srdc_engine_tb;
       $fatal(1, "cannot open %s or %s", stim_name, dump_name);
     end
 
+    void'($value$plusargs("room_low_pct=%d", room_low_pct));
+    void'($value$plusargs("room_span=%d", room_span));
     rst_n     = 1'b0;
     flush     = 1'b0;
     col_valid = 1'b0;
@@ -249,7 +276,9 @@ module srdc_engine_tb;
     repeat (tail_clocks) @(negedge clk);
     $fclose(dump);
     $fclose(stim);
-    $display("srdc_engine_tb: %0d segments driven, %0d clocks", num_segments, cycle);
+    $display("srdc_engine_tb: %0d segments driven, %0d clocks, %0d clocks waiting for room",
+             num_segments, cycle, room_waits);
+    if (room_low_pct != 0 && room_waits == 0) $fatal(1, "no block waited for room");
     $finish;
   end
 

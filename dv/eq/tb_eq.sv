@@ -40,6 +40,10 @@ module tb_eq;
 
   always #1 clk = !clk;
 
+  // Dispatch record places, taken away by a stall line
+  logic rec_room = 1'b1;
+  logic rec_claim;
+
   srdc_eq2d dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
@@ -58,6 +62,8 @@ module tb_eq;
       .eq_valid_o      (eq_valid),
       .eq_beat_o       (eq_beat),
       .eq_hdr_o        (eq_hdr),
+      .rec_room_i      (rec_room),
+      .rec_claim_o     (rec_claim),
       .eb_lost_o       (eb_lost),
       .eb_drop_o       (eb_drop)
   );
@@ -107,6 +113,20 @@ module tb_eq;
       if (32'(dut.u_elastic_buf.fill) < EbDepth && max_fill < EbDepth) begin
         $fatal(1, "drop mark at cycle %0d before the elastic buffer was full", cycle);
       end
+    end
+  end
+
+  // Every stream and empty packet out must have been claimed, and no claim may be left over
+  int unclaimed = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      unclaimed <= 0;
+    end else begin
+      if (eq_valid && eq_beat.sos && unclaimed == 0) begin
+        $fatal(1, "stream at cycle %0d without a claimed record place", cycle);
+      end
+      unclaimed <= unclaimed + int'(rec_claim) - int'(eq_valid && eq_beat.sos);
     end
   end
 
@@ -342,13 +362,13 @@ module tb_eq;
         @(negedge clk);
         last_beat_cycle = cycle;
       end else if (kind == "G") begin
-        // Hold the equalizer while the beats go on, as a stalled detector would
+        // The dispatch has no record place for a while and the beats go on
         code = $fscanf(stim_fd, "%d", stall_clocks);
         fork
           begin
-            force dut.u_ctrl.go = 1'b0;
+            rec_room = 1'b0;
             repeat (stall_clocks) @(negedge clk);
-            release dut.u_ctrl.go;
+            rec_room = 1'b1;
           end
         join_none
       end else if (kind == "A") begin
@@ -395,6 +415,7 @@ module tb_eq;
       @(negedge clk);
     end
     repeat (20) @(negedge clk);
+    if (unclaimed != 0) $fatal(1, "%0d record places claimed and never used", unclaimed);
     $fwrite(
         out_fd,
         "S input_clocks %0d output_clocks %0d output_beats %0d max_fill %0d bank_reads %0d max_latency %0d\n",

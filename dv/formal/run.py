@@ -29,7 +29,7 @@ PROOFS = {
     "srdc_sova.sby": {"proof": "PASS", "control": "FAIL"},
     "srdc_sequencer.sby": {"proof": "PASS", "control": "FAIL", "control_track": "FAIL"},
     "srdc_reassembly.sby": {"proof": "PASS", "order": "PASS", "control": "FAIL", "control_order": "FAIL"},
-    "srdc_detector.sby": {"proof": "PASS", "control": "FAIL"},
+    "srdc_detector.sby": {"proof": "PASS", "control": "FAIL", "control_room": "FAIL"},
 }
 
 # Rows of the mutant table proved equivalent by prove.py. Every waived or proved row must be here.

@@ -8,10 +8,19 @@ module srdc_detector_formal
     input logic     eq_valid_i,
     input eq_beat_t eq_beat_i,
     input seg_hdr_t eq_hdr_i,
+    input logic     rec_claim_i,
     input logic     m_axis_tready_i,
     input logic     flush_req_i
 );
   `include "srdc_formal.svh"
+
+  // The room control drops the equalizer's room rule and shrinks the record FIFO, so that bmc
+  // reaches an overflow within its depth
+`ifdef CONTROL_ROOM
+  localparam int unsigned RecDepth = 4;
+`else
+  localparam int unsigned RecDepth = MaxInFlight + 16;
+`endif
 
   logic tvalid;
   logic [AxisDataW-1:0] tdata;
@@ -24,14 +33,19 @@ module srdc_detector_formal
   logic overrun;
   logic obuf_overrun;
   logic flush_ack;
+  logic rec_room;
 
-  srdc_detector u_det (
+  srdc_detector #(
+      .RecDepth(RecDepth)
+  ) u_det (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .flush_i           (flush_i),
       .eq_valid_i        (eq_valid_i),
       .eq_beat_i         (eq_beat_i),
       .eq_hdr_i          (eq_hdr_i),
+      .rec_room_o        (rec_room),
+      .rec_claim_i       (rec_claim_i),
       .m_axis_tvalid_o   (tvalid),
       .m_axis_tready_i   (m_axis_tready_i),
       .m_axis_tdata_o    (tdata),
@@ -76,7 +90,24 @@ module srdc_detector_formal
                  !u_det.seg_close || u_det.seg_first_q || 32'(u_det.seg_cols_q) > SegWarmup, clk_i,
                  rst_ni)
   `FORMAL_ASSUME(SomeEngineHasRoom, !beat_start || u_det.hdr_full != '1, clk_i, rst_ni)
-  `FORMAL_ASSUME(RecordFifoNoOverflow, !(u_det.rec_push && u_det.rec_full), clk_i, rst_ni)
+
+  // The equalizer claims a record place, only while there is room, before each stream or empty
+  // sector it sends. We count the claims not yet followed by their first beat.
+  logic [6:0] unstarted_q;
+  logic starts;
+
+  assign starts = beat_start || beat_empty;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) unstarted_q <= '0;
+    else if (flush_i) unstarted_q <= '0;
+    else unstarted_q <= unstarted_q + 7'(rec_claim_i) - 7'(starts);
+  end
+
+`ifndef CONTROL_ROOM
+  `FORMAL_ASSUME(ClaimWithRoom, !rec_claim_i || rec_room, clk_i, rst_ni)
+`endif
+  `FORMAL_ASSUME(StartsClaimed, !starts || unstarted_q != '0, clk_i, rst_ni)
 
   // The equalizer sends a sector's segments back to back, so no empty sector comes between them
   logic eq_open_q;
@@ -122,7 +153,6 @@ module srdc_detector_formal
   `FORMAL_ASSERT(OneRecordPerClock, !(u_det.seg_close && u_det.empty_q), clk_i, rst_ni)
 
   // The head of the record FIFO holds until popped, and every record in it has a body
-  localparam int unsigned RecDepth = MaxInFlight + 16;
   localparam int unsigned PtrW = $clog2(RecDepth);
   localparam int unsigned CountW = $clog2(RecDepth + 1);
 
@@ -176,6 +206,20 @@ module srdc_detector_formal
   `FORMAL_ASSERT(HeadHeld, !rec_valid_q || rec_pop_q || (rec_valid && rec_head == rec_q), clk_i,
                  rst_ni)
   `FORMAL_ASSERT(StoredSegmentsHaveBodies, bodies_ok, clk_i, rst_ni)
+  // Every claimed place is a record in the FIFO, a stream or empty sector on its way in, or a claim
+  // whose first beat has not come yet. With the claims capped at the depth, no push finds it full.
+  logic [CountW-1:0] claimed;
+  int unsigned places;
+
+  assign claimed = u_det.claimed_q;
+  assign places  = 32'(rec_count) + 32'(unstarted_q) + 32'(u_det.hold_valid_q) + 32'(u_det.empty_q);
+
+`ifndef CONTROL_ROOM
+  `FORMAL_ASSERT(ClaimsCoverRecords, 32'(claimed) == places && 32'(claimed) <= RecDepth, clk_i,
+                 rst_ni)
+`endif
+  `FORMAL_ASSERT(RecordFifoNoOverflow, !(u_det.rec_push && u_det.rec_full), clk_i, rst_ni)
+
   `FORMAL_ASSERT(RecordPointers,
                  32'(rec_rd) < RecDepth && 32'(rec_wr) == wr_expected && 32'(rec_count) <= RecDepth,
                  clk_i, rst_ni)

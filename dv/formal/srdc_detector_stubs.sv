@@ -34,6 +34,7 @@ module srdc_engine
     input  logic                     clk_i,
     input  logic                     rst_ni,
     input  logic                     flush_i,
+    input  logic                     blk_room_i,
     input  logic                     col_valid_i,
     output logic                     col_ready_o,
     input  eq_col_t                  col_i,
@@ -72,6 +73,7 @@ module srdc_sova
     output logic     [          6:0] ob_blk_ncol_o,
     output logic                     ob_blk_seg_last_o,
     input  logic                     ob_blk_read_i,
+    output logic                     ob_room_o,
     output logic                     overrun_o
 );
 endmodule

@@ -262,6 +262,16 @@ def case_overrun(rng):
     return stream
 
 
+def case_room(rng):
+    """Three full segments while the reader is held, with the driver waiting for output room."""
+    stream = StepStream(rng)
+    stream.segment(random_row_segment(rng, "room first", FULL_FIRST, True, 1))
+    stream.segment(random_row_segment(rng, "room second", FULL, False, 2))
+    stream.segment(random_row_segment(rng, "room third", WARMUP + 9 * BLOCK + 17, False, 3))
+    stream.end()
+    return stream
+
+
 CASES = {
     "short": (case_short, 0),
     "full": (case_full, 300),
@@ -270,6 +280,7 @@ CASES = {
     "gaps": (case_gaps, 600),
     "flush": (case_flush, 50),
     "overrun": (case_overrun, 0),
+    "room": (case_room, 100),
 }
 
 
@@ -286,6 +297,8 @@ def main():
             f.write("\n".join(stream.lines) + "\n")
         with open(os.path.join(args.outdir, f"{name}.json"), "w") as f:
             case = {"max_stall": max_stall, "hold_reader": name == "overrun", "expected": stream.expected}
+            if name == "room":
+                case.update(hold_clocks=3000, honour_room=True)
             json.dump(case, f)
     return 0
 

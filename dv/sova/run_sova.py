@@ -94,6 +94,10 @@ def main():
             sim.append(f"+verilator+coverage+file+{os.path.join(args.build, name + '.dat')}")
         if case.get("hold_reader"):
             sim.append("+hold_reader")
+        if case.get("hold_clocks"):
+            sim.append(f"+hold_clocks={case['hold_clocks']}")
+        if case.get("honour_room"):
+            sim.append("+honour_room")
         if run(sim) != 0:
             failed.append(name)
             continue

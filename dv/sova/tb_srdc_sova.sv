@@ -30,6 +30,7 @@ module tb_srdc_sova;
   logic [6:0] ob_blk_ncol;
   logic ob_blk_seg_last;
   logic ob_blk_read = 1'b0;
+  logic ob_room;
   logic overrun;
 
   srdc_sova u_dut (
@@ -51,6 +52,7 @@ module tb_srdc_sova;
       .ob_blk_ncol_o    (ob_blk_ncol),
       .ob_blk_seg_last_o(ob_blk_seg_last),
       .ob_blk_read_i    (ob_blk_read),
+      .ob_room_o        (ob_room),
       .overrun_o        (overrun)
   );
 
@@ -62,6 +64,9 @@ module tb_srdc_sova;
   int overruns = 0;
   int blocks_done = 0;
   int unsigned seed = 1;
+  int unsigned hold_clocks = 0;
+  bit honour_room = 1'b0;
+  int room_waits = 0;
 
   // Reassembly stand-in: reads done blocks in order, with random stalls
   typedef struct {
@@ -182,7 +187,9 @@ module tb_srdc_sova;
 
   initial begin
     if (!$value$plusargs("steps=%s", steps_path) || !$value$plusargs("out=%s", out_path)) begin
-      $fatal(1, "usage: +steps=FILE +out=FILE [+seed=N] [+max_stall=N] [+hold_reader]");
+      $fatal(
+          1,
+          "usage: +steps=FILE +out=FILE [+seed=N] [+max_stall=N] [+hold_reader] [+hold_clocks=N] [+honour_room]");
     end
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("max_stall=%d", max_stall));
@@ -190,6 +197,19 @@ module tb_srdc_sova;
     if ($test$plusargs("hold_reader")) begin
       hold_reader = 1'b1;
       reader_held = 1'b1;
+    end
+    // A reader held for a while, against a driver that starts no body block without room as the
+    // engine does, must give every block intact
+    void'($value$plusargs("hold_clocks=%d", hold_clocks));
+    honour_room = $test$plusargs("honour_room");
+    if (hold_clocks > 0) begin
+      reader_held = 1'b1;
+      fork
+        begin
+          repeat (hold_clocks) @(negedge clk);
+          reader_held = 1'b0;
+        end
+      join_none
     end
     void'($urandom(seed));
     steps_fd = $fopen(steps_path, "r");
@@ -227,6 +247,12 @@ module tb_srdc_sova;
         );
         if (status != 10) begin
           $fatal(1, "bad step line");
+        end
+        if (honour_room && valid_field[0] && !pad_field[0] && u_dut.row_q == '0) begin
+          while (!ob_room) begin
+            room_waits++;
+            @(negedge clk);
+          end
         end
         stp_valid = valid_field[0];
         stp_pad = pad_field[0];
@@ -278,10 +304,15 @@ module tb_srdc_sova;
       $display("ERROR: blocks still waiting to be read");
       errors++;
     end
+    if (honour_room && room_waits == 0) begin
+      $display("ERROR: no block waited for output room");
+      errors++;
+    end
     $fdisplay(out_fd, "O %0d %0d", overruns, blocks_done);
     $fdisplay(out_fd, "END %0d", errors);
     $fclose(out_fd);
-    $display("tb_srdc_sova: %0d blocks read, %0d errors", blocks_read, errors);
+    $display("tb_srdc_sova: %0d blocks read, %0d clocks waiting for room, %0d errors", blocks_read,
+             room_waits, errors);
     if (errors != 0) begin
       $fatal(1, "tb_srdc_sova failed");
     end
