@@ -563,11 +563,35 @@ that path and walk back in lockstep, and a column's reliability is the
 smallest metric difference among competitors whose bit differs there.
 
 Each engine's output buffer holds sixteen blocks of 64 columns, written in
-turn and freed when the reassembly has read them. A block that starts while
-all sixteen are unread is not written at all. The unread blocks keep their
-data, and no word is ever read in the clock it is written, which the RAM
-macros leave undefined. The reassembly still gets the block, with stale
-data, and the overrun is counted in ``CNT_OVERRUN``.
+turn and freed when the reassembly has read them. The soft-output unit
+promises an area to every body block as the block's first step comes in from
+the engine, and gives it back when the reassembly has read the block. While
+all sixteen are promised, it lowers ``ob_room_o`` and the engine starts no
+block, neither the next one of its segment nor the first of a new one. The
+engine registers that flag a clock early. A promise is counted when the
+block's first step reaches the soft-output unit ten clocks after the engine
+took its column, and block starts are at least a slot apart, so the flag the
+engine sees already holds its previous block. A block is therefore never
+decoded into an area that is still unread, and the reassembly's 16-entry
+block FIFO holds every decoded block of its engine.
+
+We promise at the engine's side because the areas are taken about three
+slots later, when the block is decoded, and the engine cannot be stopped
+there. The cost is that up to three promised blocks sit in the survivor
+banks, so an engine can wait while only 13 areas hold data. A wait in the
+middle of a segment also stops the tracebacks of those three blocks, since
+they only move with the engine's steps. At a segment start the engine keeps
+sending pad steps, so the previous segment drains completely. With 13
+decoded blocks waiting, the oldest is always the next one the reassembly
+needs when the head record is on that engine, so the wait cannot hold itself
+up (see Backpressure in the interface specification).
+
+The output buffer keeps its own guard for a block that starts with every
+area unread, as happens when the unit is driven alone. Such a block is not
+written, the unread blocks keep their data, and ``overrun_o`` reports it. No
+word is ever read in the clock it is written, which the RAM macros leave
+undefined. In the detector the engines' wait keeps the guard from firing,
+and an assertion (``NoOutputBufferOverrun``) checks that in every test.
 
 The reassembly follows a dispatch-order FIFO, reads each engine's output
 buffer in order and pushes beats into the output FIFO. A full FIFO drops the
@@ -582,6 +606,22 @@ records, the 48-entry dispatch-order FIFO and the 34 reserved entries of the
 output FIFO. A flood of empty sectors behind a stalled output therefore waits
 at the descriptor port and in the retire path, and the reassembly never waits
 for a closing-beat place.
+
+The dispatch-order FIFO does not rely on that sizing. The equalizer claims a
+record place (``rec_claim_o``) in the clock it commits to a segment stream or
+an empty sector, and only while the detector shows one free
+(``rec_room_o``). The detector counts the claimed places and frees one with
+every record the reassembly pops. Every record in the FIFO, every stream or
+empty sector on its way in and every claim whose first beat has not arrived
+holds a place, so the FIFO cannot overflow, and the detector proof shows this
+without assuming it. When no place is free the equalizer waits between
+segments, the elastic buffer fills with the front end's beats, and a sector
+that does not fit is cut with ``OVERRUN`` as before. For example, with the
+output held, the detector testbench's ``det_hold`` sends 300 slotless empty
+sectors that fill the output FIFO and its reserve. The reassembly then waits
+for a closing-beat place, the engines wait for output areas and the
+equalizer's stand-in waits for record places, and after the output resumes
+every packet is bit-exact or carries ``OVERRUN`` or ``OVERFLOW``.
 
 The output FIFO also keeps, per slot, the status bits raised for the sector so
 far (segment records and its own drops). A packet cut by a datapath reset

@@ -502,7 +502,9 @@ be shorter than 1,024 body columns, and only sectors with slots have
 segments, so at most 8 short segments are in flight. A full segment takes at
 least 307 clocks to arrive, so at most 7 of them are pushed within the
 1,800-clock latency limit. That makes 15 segment records, within the 16
-places.
+places. The sizing only keeps the equalizer from waiting. The FIFO itself
+cannot overflow, because the equalizer waits for a place before each stream
+(see `Backpressure`_).
 
 A ``DESC_LATE`` sector owes a descriptor until one arrives and is retired
 for it, and the sequencer counts at most 255 such sectors. A read can have
@@ -856,6 +858,65 @@ Sector status bits:
    * - 7
      - ``ABANDONED``
      - The sector's read was abandoned before the sector started.
+
+Backpressure
+~~~~~~~~~~~~
+
+Only ``m_axis_tready_i`` can hold the output, and nothing in front of the
+output FIFO waits for it. Two stores inside the detector can make a unit
+wait, and each wait ends in a buffer whose overflow is already reported in
+the packet's status. The front end is never held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Store without room
+     - Unit that waits
+     - What goes on meanwhile
+     - Seen at the ports
+   * - Output FIFO data area (256 beats)
+     - None. The reassembly keeps reading.
+     - Data beats that find the area full are dropped, and so is the rest
+       of the sector.
+     - The packet is cut, ends with a ``TKEEP``-zero beat with ``OVERFLOW``,
+       and ``CNT_OVF_COLS`` counts the dropped columns.
+   * - Dispatch-order FIFO (48 records)
+     - The equalizer starts no segment stream and sends no empty sector.
+     - The elastic buffer takes the front end's beats.
+     - If the elastic buffer fills, the sector being written is cut with
+       ``OVERRUN`` and counted in ``CNT_EB_LOST`` (see `Errors and their
+       outcomes`_).
+   * - Engine output buffer (16 blocks of 64 columns)
+     - The engine starts no block, in its segment or at a new one.
+     - The engine input buffer takes the segment's beats, and new segments
+       go to the engines with fewer columns waiting.
+     - If the input buffer fills, the segment gets ``OVERRUN`` and
+       ``CNT_OVERRUN`` counts it.
+
+A record place is claimed when the equalizer commits to a stream or an empty
+sector and is freed when the reassembly pops the record. An output area is
+promised to each body block when its first step enters the soft-output unit
+and is freed when the reassembly has read the block. A packet that meets
+one of these waits is therefore either bit-exact or carries ``OVERRUN`` or
+``OVERFLOW``, and no block is ever sent with data that was not decoded for
+it.
+
+Neither wait holds itself up. The reassembly reads only blocks of the head
+record, whose stream has ended, so that segment is whole in its engine's
+input buffer. An engine that waits has at most three of its promised blocks
+still in its survivor banks, so at least 13 are decoded, and the oldest of
+them is the next block the reassembly needs whenever the head record is on
+that engine.
+With legal traffic (at most 32 sectors in flight) the closing-beat reserve
+never runs out, so a wait lasts at most until the head engine finishes its
+segment.
+
+Example: the head record is a 1,088-column first segment on engine 0, and
+engine 1 has decoded 13 body blocks of later segments while three more are
+in its survivor banks. Engine 1 waits before its next block. When the
+reassembly has read engine 0's segment, it reads engine 1's oldest block,
+and engine 1 starts its next block a few clocks later.
 
 Registers
 ---------

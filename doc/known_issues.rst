@@ -221,16 +221,18 @@ Weaknesses
        counted in ``CNT_EB_LOST``. That path is tested only through an
        equalizer stall forced by the testbench, because the testbench's
        front end does not lock on shorter preambles.
-   * - Dispatch-order FIFO
-     - Its 16 segment-record places rest on the 1,800-clock latency limit
-       (at most 15 records), not on a structural bound, and the detector's
-       formal proof assumes it never overflows.
-   * - Engine output buffer overrun
-     - A block that finds all four areas of the engine output buffer full is
-       not written, so unread blocks keep their data (soft-output
-       ``overrun``, every assertion on). That the top level never reaches
-       this is not proved. More than 16 blocks of one engine waiting unread
-       would also overflow the reassembly's block FIFO.
+   * - Engine header FIFOs
+     - The dispatch passes over an engine whose four-entry header FIFO is
+       full and asserts that some engine has room (``SomeEngineHasRoom``),
+       which the detector proof assumes. That rests on the engines keeping
+       up, not on a structural bound. Now that an engine can wait for an
+       output area, a reassembly held long enough could fill all four. No
+       test has reached it (``det_hold`` sends 14 segments behind its stop).
+   * - Engine wait for output room
+     - An engine waits once 16 output areas are promised, of which up to
+       three are blocks still in its survivor banks, so it can wait while
+       only 13 areas hold data. No top-level run has been measured for how
+       often that happens.
    * - Input buffer debt
      - While an engine input buffer still owes erased beats of an overrun
        segment, every later segment is written as erasures too, to keep the
@@ -247,19 +249,25 @@ Weaknesses
        and no top-level test drops a stale bank entry, so that cover point
        is hit by the equalizer testbench alone.
    * - Formal gaps
-     - Not proved: that the detector's dispatch-order FIFO never overflows
-       (see above), and that the top level never fills an engine output
-       buffer. The M33 equivalence proof takes about 230 s on a quiet machine
-       and can pass its 600-second limit on a loaded one.
+     - Not proved: that an engine's wait for output room keeps its output
+       buffer from overrunning and never holds itself up. The bound is
+       structural and the ``NoOutputBufferOverrun`` assertion checks it in
+       every detector and top-level test, but the argument that an area is
+       promised before it is taken is not a proof. The M33 equivalence proof
+       takes about 230 s on a quiet machine and can pass its 600-second limit
+       on a loaded one.
    * - Architecture changes without a review
      - The sync deadline of a late sector, the given-up pairing
        (``STATUS.PAIR_LOST``), the drop mark from the elastic buffer to the
        estimator, the seven-window decision, the SRTR energy ratio, the
        unwritten block of a full engine output buffer, the wide tracking
-       gear and strong-sample level of the timing loop, and the registers
+       gear and strong-sample level of the timing loop, the registers
        added to the estimator, the elastic buffer and the timing loop for
-       timing changed the design after its last review and have not had an
-       independent review of their own.
+       timing, the equalizer's claim of a dispatch record place before each
+       stream or empty sector (``rec_claim_o``, ``rec_room_o``), and the
+       engines' wait for a promised output area (``ob_room_o``) changed the
+       design after its last review and have not had an independent review
+       of their own.
    * - Reference model limits
      - The model refuses a read gate rise within 2,000 clocks of a datapath
        reset, a datapath reset that ends given-up pairing in the middle of a

@@ -25,8 +25,11 @@ Unit testbenches
        times, short segments (1, 10, 63, 64, 65), back-to-back segments at one
        column per clock, mid-segment gaps, saturating residuals, flush and
        reset mid-segment, and flush and reset after a segment's last column
-       while its steps are still in the pipeline (``tail_abort``). Every state's survivor, runner-up and metric
-       difference is compared with the model on every step.
+       while its steps are still in the pipeline (``tail_abort``). In
+       ``room`` the testbench takes the output room away for random spans of
+       up to 50 clocks, and no block may start without it. Every state's
+       survivor, runner-up and metric difference is compared with the model
+       on every step.
    * - Soft output
      - ``make test-sova``
      - First and warm-up segments of every length class around block and
@@ -34,7 +37,10 @@ Unit testbenches
        mid-segment waits, flush and reset, and an output-buffer overrun
        (``overrun``, assertions on), where the reader is held until the
        stream ends. The five blocks that find no free area must not be
-       written, and the first sixteen must read back intact.
+       written, and the first sixteen must read back intact. In ``room`` the
+       reader is held for 3,000 clocks while the driver, like the engine,
+       starts no body block while ``ob_room_o`` is low. It must wait, and
+       every block must read back intact.
    * - Equalizer
      - ``make test-eq``
      - 16 back-to-back 4 KiB sectors at 3.34 columns per clock in all modes
@@ -50,11 +56,13 @@ Unit testbenches
        ``stale_entries`` queues bank entries that a ``bank_auto`` sector
        never takes ahead of the next sectors' entries, which then stall
        unless the equalizer drops the entries of a sector it has closed.
-       ``overrun`` holds the equalizer for 400 clocks inside segment 1 of the
-       third of five sectors, so the elastic buffer overruns. That sector
+       ``overrun`` takes the dispatch's record room away for 400 clocks
+       inside segment 1 of the third of five sectors, so the equalizer waits
+       and the elastic buffer overruns. That sector
        must come out cut, ending with ``OVERRUN``, and every other sector
        bit-exact. Every case also fails on a drop mark of the elastic buffer
-       that comes without a written beat or before the buffer has been full.
+       that comes without a written beat or before the buffer has been full,
+       and on a stream or empty packet without a claimed record place.
    * - Detector and output
      - ``make test-detector``
      - Input buffers at legal rates and in overrun, reassembly with random
@@ -62,7 +70,13 @@ Unit testbenches
        exhausted reserve, empty sectors, datapath reset in every output state
        and on an overflowed packet (which must keep ``OVERFLOW``), hardware
        reset, the whole detector on mixed, conventional, edge-length
-       and 1,100-column sectors.
+       and 1,100-column sectors. The stimulus claims a record place before
+       each stream as the equalizer does. ``det_hold`` holds the output for
+       12,000 clocks behind 300 slotless empty sectors, which fill the output
+       FIFO and its reserve, so the reassembly stops. The engines must wait
+       for output areas and the stimulus for record places, and every packet
+       must be bit-exact, cut with ``OVERFLOW``, or shaped right with
+       ``OVERRUN``.
    * - Sequencer and registers
      - ``make test-seqregs``
      - Every register's reset value and access, unmapped and refused
@@ -599,8 +613,8 @@ failed, undecided, missing or timed-out proof and on a control that passes.
      - unbounded (2-induction)
      - proved
    * - Every pushed segment record has a body, no empty-sector record is
-       pushed between the segments of a sector, and the head of the record
-       FIFO holds until it is popped
+       pushed between the segments of a sector, the head of the record FIFO
+       holds until it is popped, and the record FIFO never overflows
      - ``srdc_detector`` dispatch and record FIFO (48 entries), the other
        units left open
      - smtbmc yices
@@ -644,11 +658,16 @@ soft-output units, reassembly and output FIFO
 (``dv/formal/srdc_detector_stubs.sv``), whose outputs the solver drives
 freely. It assumes the stream rules that the detector asserts on its input,
 that the equalizer sends the segments of a sector back to back with no
-empty sector between them, and that the record FIFO never overflows, whose
-depth still rests on the latency limit (see Sectors in flight in
-``doc/interface.rst``). The head property follows from the record FIFO's pointers,
+empty sector between them, and that it claims a record place, only while
+``rec_room_o`` is high, before each stream or empty sector. The wrapper
+counts the claims whose first beat has not come, and the proof states that
+the detector's claim count equals the records in the FIFO plus the streams
+and empty sectors on their way in plus those claims, which gives the
+overflow bound. The head property follows from the record FIFO's pointers,
 which the proof also states. Its control drops the back-to-back rule and
-pushes an empty record inside a sector at step 3.
+pushes an empty record inside a sector at step 3. A second control
+(``control_room``) drops the room rule with the FIFO cut to four places, so
+that bmc reaches the overflow, which it does at step 7.
 
 The reassembly order proof counts the columns read for the head record and,
 per engine, the finished blocks and the words read in the open block, and
