@@ -233,22 +233,26 @@ module srdc_detector
 
   // Record places claimed by the equalizer and not yet freed by the reassembly. A claim is made
   // when a stream or an empty sector is committed, some clocks before its record is pushed.
-  logic [RecCountW-1:0] claimed_q;
-  logic rec_free;
+  logic [RecCountW-1:0] claimed_q, claimed_d;
+  logic rec_free, room_q;
 
-  assign rec_free = rec_pop && !rec_empty;
+  assign rec_free  = rec_pop && !rec_empty;
+  assign claimed_d = claimed_q + RecCountW'(rec_claim_i) - RecCountW'(rec_free);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       claimed_q <= '0;
+      room_q    <= 1'b1;
     end else if (flush_i) begin
       claimed_q <= '0;
+      room_q    <= 1'b1;
     end else begin
-      claimed_q <= claimed_q + RecCountW'(rec_claim_i) - RecCountW'(rec_free);
+      claimed_q <= claimed_d;
+      room_q    <= 32'(claimed_d) < RecDepth;
     end
   end
 
-  assign rec_room_o = 32'(claimed_q) < RecDepth;
+  assign rec_room_o = room_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -417,7 +421,8 @@ module srdc_detector
   `SRDC_ASSERT(OneRecordPerClock, !(seg_close && empty_q), clk_i, rst_ni)
   `SRDC_ASSERT(RecordFifoNoOverflow, rec_push |-> !rec_full, clk_i, rst_ni)
   `SRDC_ASSERT(ClaimOnlyWithRoom, rec_claim_i |-> rec_room_o, clk_i, rst_ni)
-  `SRDC_ASSERT(RecordsWithinClaims, rec_count <= claimed_q, clk_i, rst_ni)
+  `SRDC_ASSERT(RecordsWithinClaims, rec_count <= claimed_q && 32'(claimed_q) <= RecDepth, clk_i,
+               rst_ni)
   `SRDC_ASSERT(OneEngineWritten, $onehot0(wr_valid), clk_i, rst_ni)
 
   // Engines wait for a free output area, so a block is never dropped

@@ -68,9 +68,9 @@ module srdc_engine
   //
   // No block starts, in a segment or at its start, while the soft-output unit
   // has no output area to promise it. The promise is counted when the block's
-  // first step reaches the soft-output unit, StageOut clocks later, and block
-  // starts are at least a slot apart, so the room we register a clock early is
-  // never stale.
+  // first step reaches the soft-output unit, about ten clocks later, and block
+  // starts are at least a slot apart, so the room we register a clock early
+  // already counts the block before.
   logic                    in_seg_q;
   logic                    ready_q;
   logic                    second_q;

@@ -456,8 +456,9 @@ module srdc_eq_ctrl
   `SRDC_ASSERT(StateKnown, !$isunknown(state_q), clk_i, rst_ni)
   `SRDC_ASSERT(BankEntryInOrder,
                seg_bank_pop_o && !stale |-> (seg_bank_i.seg == seg_q[SegIdxW-1:0]), clk_i, rst_ni)
+  `SRDC_ASSERT(StaleNotTaken, stale |-> !(go && bank_auto_q && (seg_q != '0)), clk_i, rst_ni)
+
   `SRDC_COVER(CoverWaitForRecord, (state_q == CtrlSegWait) && seg_exists && !rec_room_i, clk_i,
               rst_ni)
-  `SRDC_ASSERT(StaleNotTaken, stale |-> !(go && bank_auto_q && (seg_q != '0)), clk_i, rst_ni)
 
 endmodule

@@ -215,6 +215,7 @@ module srdc_detector_formal
   assign places  = 32'(rec_count) + 32'(unstarted_q) + 32'(u_det.hold_valid_q) + 32'(u_det.empty_q);
 
 `ifndef CONTROL_ROOM
+  `FORMAL_ASSERT(RoomFollowsClaims, rec_room == (32'(claimed) < RecDepth), clk_i, rst_ni)
   `FORMAL_ASSERT(ClaimsCoverRecords, 32'(claimed) == places && 32'(claimed) <= RecDepth, clk_i,
                  rst_ni)
 `endif

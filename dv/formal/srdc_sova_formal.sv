@@ -23,6 +23,7 @@ module srdc_sova_formal
   logic ob_blk_done;
   logic [$clog2(BlockLen):0] ob_blk_ncol;
   logic ob_blk_seg_last;
+  logic ob_room;
   logic overrun;
 
   srdc_sova u_sova (
@@ -44,6 +45,7 @@ module srdc_sova_formal
       .ob_blk_ncol_o    (ob_blk_ncol),
       .ob_blk_seg_last_o(ob_blk_seg_last),
       .ob_blk_read_i    (ob_blk_read_i),
+      .ob_room_o        (ob_room),
       .overrun_o        (overrun)
   );
 
