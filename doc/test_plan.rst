@@ -665,9 +665,10 @@ the detector's claim count equals the records in the FIFO plus the streams
 and empty sectors on their way in plus those claims, which gives the
 overflow bound. The head property follows from the record FIFO's pointers,
 which the proof also states. Its control drops the back-to-back rule and
-pushes an empty record inside a sector at step 3. A second control
-(``control_room``) drops the room rule with the FIFO cut to four places, so
-that bmc reaches the overflow, which it does at step 7.
+pushes an empty record inside a sector at step 4, because a stream needs its
+claim a clock ahead. A second control (``control_room``) drops the
+room rule with the FIFO cut to four places, so that bmc reaches the
+overflow, which it does at step 7.
 
 The reassembly order proof counts the columns read for the head record and,
 per engine, the finished blocks and the words read in the open block, and
