@@ -903,8 +903,8 @@ one of these waits is therefore either bit-exact or carries ``OVERRUN`` or
 it.
 
 Neither wait holds itself up. The reassembly reads only blocks of the head
-record, whose stream has ended, so that segment is whole in its engine's
-input buffer. An engine that waits has at most three of its promised blocks
+record, whose stream has ended, so its engine holds every beat of that
+segment or owes it as an erased beat. An engine that waits has at most three of its promised blocks
 still in its survivor banks, so at least 13 are decoded, and the oldest of
 them is the next block the reassembly needs whenever the head record is on
 that engine.
