@@ -249,7 +249,10 @@ module tb_srdc_sova;
           $fatal(1, "bad step line");
         end
         if (honour_room && valid_field[0] && !pad_field[0] && u_dut.row_q == '0) begin
-          while (!ob_room) begin
+          for (int waited = 0; !ob_room; waited++) begin
+            if (waited > int'(hold_clocks + ReaderTimeout)) begin
+              $fatal(1, "no output room for %0d clocks", waited);
+            end
             room_waits++;
             @(negedge clk);
           end
