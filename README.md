@@ -127,7 +127,7 @@ placement, at the slow ASAP7 corner with ideal wires.
 | RTL coverage | 90% of lines and branches, every cover point | 100% of line points (844 of 844), 99.0% of branch points (863 of 872), 56 of 56 test-plan cover points, from the runs of `make test` | `make test`, then `make coverage` |
 | Layout | every net routed, no DRC violation, no negative setup or hold slack at both corners | ingress, reassembly and output FIFO routed with 0 DRC and positive setup, hold, recovery and removal slack at both corners (output FIFO: setup +513.5 and +851.9 ps, hold +21.5 and +10.3 ps, 4,026 cells and 6 macros at 31.6%); sequencer through clock tree and global routing only (+18.2 ps setup); SOVA stops in clock tree synthesis on hold of port-fed endpoints (-297.0 ps); estimator, registers and LMS not laid out; the engines, FIR and front end do not fit this machine's memory (missed) | `make pnr` |
 | Mutants | 30 one-line faults, at most two waived | 66 rows: 57 killed, 9 proved equivalent by proofs that `make formal` runs, none waived, no survivors | `make mutants` |
-| Formal proofs | every proof passes | 35 of 35 runs as expected (each proof passes, each control fails), the equivalence proofs of the nine proved mutants included | `make formal` |
+| Formal proofs | every proof passes | 36 of 36 runs as expected (each proof passes, each control fails), the equivalence proofs of the nine proved mutants included | `make formal` |
 | Clock | 600 MHz | missed: the whole design before the last pipelining has -168.4 ps worst slack on 692 endpoints, all in the estimator's decision sums and the elastic buffer's write side (ACS loop +117.3 ps); those paths now have a register each, and alone the estimator meets it by +244.6 ps, the equalizer by +232.4 ps, the front end by +88.9 ps, an engine by +17.4 ps and the FIR by +18.3 ps, but the whole design has not been synthesized since | `make synth`, the units with `SRDC_TOP` and `SRDC_FILELIST` set |
 | Size | | whole design 1.23 M cells and 191,700 um2 with its RAM macros, each engine about 186,000 cells, the FIR 139,000, the front end 76,000 | `make synth` |
 | CI time | within 45 minutes, aimed at | 30 minutes on a clean clone with an empty HOME on an 8-core machine (186 CPU-minutes) | `.ci/run` |
