@@ -520,6 +520,12 @@ it multiplies, which takes the tail flag and the set selection out of the
 filter's clock. The previous sector keeps its own set while its last columns
 drain.
 
+The RTL follows the pipeline. ``srdc_offset_est`` follows the sectors, loads
+the words and holds the delay line, ``srdc_offset_products`` takes the beats
+from the delay line through the slicer, the cancellation and the products,
+``srdc_offset_windows`` forms the pair, window and seven-window sums, and
+``srdc_offset_dec`` compares them with the thresholds.
+
 Every finished window streams seventeen threshold words of its mode through
 one pipelined 21-by-17 multiplier, so the decision takes the same 31 clocks
 whatever its outcome. SRTR has its own thresholds in words 39 to 54, where

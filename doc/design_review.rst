@@ -151,7 +151,7 @@ means the part is not in the design yet, and the case is in the test plan.
      - In dual-reader mode the r0 to r1 energy ratio does not move with head
        offset, because both readers move together.
      - Serious
-     - The estimator correlates each reader with slicer decisions of the other detected track after cancelling the outer track, and compares the two sums through the threshold table without a divide. It is built in ``srdc_offset_est`` and ``srdc_offset_dec``, bit-exact with the model. Columns within two of an erasure are excluded and the thresholds are calibrated on the front end's lanes. The tracking target is still missed on the RTL (see the known issues).
+     - The estimator correlates each reader with slicer decisions of the other detected track after cancelling the outer track, and compares the two sums through the threshold table without a divide. It is built in ``srdc_offset_est``, ``srdc_offset_products``, ``srdc_offset_windows`` and ``srdc_offset_dec``, bit-exact with the model. Columns within two of an erasure are excluded and the thresholds are calibrated on the front end's lanes. The tracking target is still missed on the RTL (see the known issues).
      - Top level ``offset_track``, ``offset_switch`` and ``offset_directed``, and ``make offset-study`` (float model, outside CI)
    * - R2-4
      - After a partial block, the next segment on the same engine overwrote

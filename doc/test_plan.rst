@@ -819,7 +819,9 @@ proof is looked at again.
   -1 instead of 0. They reach only that column's residual, and ``f_prod``
   reads the residual only against the other track's decision of column
   4j-1, which is 0 in a first step. The check states that decision is 0.
-  Its control puts the same fault on column 4j-1 and fails at step 8.
+  It runs on ``srdc_offset_products`` alone with its inputs free, which
+  covers every beat the rest of the estimator can send. Its control puts
+  the same fault on column 4j-1 and fails at step 4.
 
 All three close by k-induction with smtbmc yices at depth 2.
 
@@ -834,10 +836,10 @@ All three close by k-induction with smtbmc yices at depth 2.
      - PASS, 54 s
      - k-induction, depth 1
    * - M56, M60, M62 proofs
-     - PASS, 3 to 7 s each
+     - PASS, 1 to 7 s each
      - k-induction, depth 2
    * - Controls
-     - FAIL at steps 5, 3, 2 and 8
+     - FAIL at steps 5, 3, 2 and 4
      - M54, M56, M60 and M62 in that order
 
 A row whose equivalence is proved this way is marked ``proved`` in the

@@ -24,6 +24,8 @@ rtl/srdc_eq_bank.sv
 rtl/srdc_eq_fir.sv
 rtl/srdc_eq_lms.sv
 rtl/srdc_eq2d.sv
+rtl/srdc_offset_products.sv
+rtl/srdc_offset_windows.sv
 rtl/srdc_offset_dec.sv
 rtl/srdc_offset_est.sv
 rtl/srdc_engine_inbuf.sv

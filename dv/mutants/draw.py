@@ -88,7 +88,7 @@ UNITS = {
         "filelist": "rtl/srdc_frontend.f",
     },
     "offset": {
-        "files": ["srdc_offset_est.sv", "srdc_offset_dec.sv"],
+        "files": ["srdc_offset_est.sv", "srdc_offset_products.sv", "srdc_offset_windows.sv", "srdc_offset_dec.sv"],
         "test": "python3 dv/offset/run_offset.py",
         "filelist": "rtl/srdc_offset_est.f",
     },

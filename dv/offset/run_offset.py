@@ -11,7 +11,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import gen_vectors  # noqa: E402
 
 FILES = ["rtl/srdc_pkg.sv", "rtl/srdc_eq_pkg.sv", "rtl/srdc_est_pkg.sv", "rtl/srdc_fifo.sv",
-         "rtl/srdc_offset_dec.sv", "rtl/srdc_offset_est.sv", "dv/offset/srdc_offset_tb.sv"]
+         "rtl/srdc_offset_products.sv", "rtl/srdc_offset_windows.sv", "rtl/srdc_offset_dec.sv",
+         "rtl/srdc_offset_est.sv", "dv/offset/srdc_offset_tb.sv"]
 
 # Name, seed and number of random sectors after the directed ones
 RUNS = [("directed", 1, 0), ("random_a", 2, 24), ("random_b", 3, 24)]

@@ -1,4 +1,4 @@
-// Read checks for the srdc_offset_est mutants, included just before its endmodule
+// Read checks for the estimator mutants, included just before the mutated unit's endmodule
 
 // Start in reset
 logic formal_init_q = 1'b1;

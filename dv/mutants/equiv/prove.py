@@ -113,9 +113,11 @@ def check_reads(row, path, reads):
 
 
 def est_prepare(row):
-    """Copy the estimator with the mutant, or the control fault, and the read checks in front of its endmodule."""
+    """Copy the mutated estimator unit with the mutant, or the control fault, and the read checks in front of its
+    endmodule."""
     check_reads(row, row["file"], EST_READS[row["id"]])
     lines = (ROOT / row["file"]).read_text().split("\n")
+    stem = pathlib.Path(row["file"]).stem
     name = row["id"].lower()
     copies = {name: (mutant_line(row, lines), row["new"])}
     if row["id"] == "M62":
@@ -126,7 +128,7 @@ def est_prepare(row):
         text = list(lines)
         replace_line(text, index, new)
         text.insert(only_line(text, "endmodule"), '`include "est_reads.svh"')
-        (WORK / f"srdc_offset_est_{copy}.sv").write_text("\n".join(text))
+        (WORK / f"{stem}_{copy}.sv").write_text("\n".join(text))
 
 
 def instance_ports(lines, header):
@@ -191,9 +193,10 @@ SLIP_READS = {
 }
 
 
-# The lines of srdc_offset_est that the read checks rest on. M60 reads ld_copy_q only through
-# thr_copy_o, which nothing inside reads. In M62, e_dec[0] reaches only the residual of column
-# 4j-2 (i = 0), which is registered into f_resid_q and read only in f_prod against cross_dec.
+# The lines of the mutated estimator unit that the read checks rest on. M60 reads ld_copy_q only
+# through thr_copy_o, which nothing inside srdc_offset_est reads. In M62, e_dec[0] of
+# srdc_offset_products reaches only the residual of column 4j-2 (i = 0), which is registered into
+# f_resid_q and read only in f_prod against cross_dec.
 EST_READS = {
     "M60": {
         "ld_copy_q": [
