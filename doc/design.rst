@@ -535,6 +535,458 @@ ends a segment goes into a small FIFO as the bank of the next segment, and
 the equalizer loads that bank's coefficient set while the current segment
 still streams.
 
+Bank over both offset signs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A head can drift to either side of its track pair, so the bank is meant to
+span -2.5 nm to +2.5 nm in 16 steps of 1/3 nm. The tables and words in the
+repository still span -0.2 nm to 2.7 nm, and the testbench places its
+offsets and truth bins on that span. We have designed the wider bank with
+``design_tables.py --span both --modes dual srtr`` and studied the words
+with ``offset_study.py --span both``, both on the lanes of the fixed-point
+front end as it stands now. The front end's acquisition is about to change,
+which changes the lanes, so the wider tables are not committed and every
+figure below will be measured again on the new lanes.
+
+The seven-window ratio over the span is given below at 18 dB, with its
+spread. The spread is the standard deviation of one seven-window group,
+counted in bins (the change of the mean ratio from one bin to the next).
+The dual-reader column is the estimator the RTL builds (outer track
+cancelled), measured with ``offset_study.py --mode dual --span both
+--front-end --design-snr 18 30 --hyst-fraction 0.75 --ratio``, and the SRTR
+column the rounded energy ratio, measured with ``--mode srtr`` and the same
+design SNRs. Each point has 16 groups.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset (nm)
+     - Dual-reader ratio
+     - Spread (bins)
+     - SRTR ratio
+     - Spread (bins)
+   * - -2.50
+     - 0.795
+     - 1.9
+     - 0.9663
+     - 1.2
+   * - -2.17
+     - 0.782
+     - 6.7
+     - 0.9711
+     - 2.8
+   * - -1.83
+     - 0.803
+     - 1.3
+     - 0.9713
+     - 2.1
+   * - -1.50
+     - 0.821
+     - 1.0
+     - 0.9785
+     - 1.2
+   * - -1.17
+     - 0.862
+     - 0.6
+     - 0.9848
+     - 0.9
+   * - -0.83
+     - 0.897
+     - 0.6
+     - 0.9920
+     - 1.3
+   * - -0.50
+     - 0.938
+     - 0.5
+     - 0.9940
+     - 2.1
+   * - -0.17
+     - 0.976
+     - 0.5
+     - 0.9976
+     - 1.3
+   * - +0.17
+     - 1.026
+     - 0.6
+     - 1.0021
+     - 1.6
+   * - +0.50
+     - 1.072
+     - 0.4
+     - 1.0080
+     - 1.1
+   * - +0.83
+     - 1.140
+     - 0.5
+     - 1.0132
+     - 2.2
+   * - +1.17
+     - 1.167
+     - 0.8
+     - 1.0154
+     - 1.6
+   * - +1.50
+     - 1.210
+     - 0.8
+     - 1.0235
+     - 1.4
+   * - +1.83
+     - 1.234
+     - 1.8
+     - 1.0259
+     - 1.5
+   * - +2.17
+     - 1.262
+     - 1.6
+     - 1.0310
+     - 1.8
+   * - +2.50
+     - 1.294
+     - 1.4
+     - 1.0333
+     - 2.8
+
+Both mean ratios rise with offset over most of the span, but they flatten
+towards both ends, so a bin there is a small change of ratio and the spread
+grows to one or two bins. In dual-reader mode the mean at -2.17 nm reads
+below the one at -2.5 nm, so the measured ratio is not monotonic at the
+negative end, and one group at -2.17 nm reads 16 bins off. The SRTR ratio
+moves by only 7% over the whole span, a bin is about 0.4% of ratio, and the
+spread is one to three bins everywhere.
+
+Running off the nearest entry costs little. The table gives the bit error
+rate of the whole chain, bit-exact from the ADC samples, with the
+equalizer and detector held on one entry of the wider bank and the plant's
+head offset on the entry and half a step or a whole step to either side
+(``design_tables.py --cost`` on the tables of ``design_tables.py --span
+both --modes dual srtr``). Each point has four sectors of 16,384 columns, and
+a sector that lost lock (five of the 480) is left out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - SNR
+     - Entry (nm)
+     - -1/3 nm
+     - -1/6 nm
+     - 0
+     - +1/6 nm
+     - +1/3 nm
+   * - Dual-reader
+     - 18 dB
+     - -2.17
+     - 2.80e-2
+     - 2.45e-2
+     - 2.43e-2
+     - 2.18e-2
+     - 2.08e-2
+   * - Dual-reader
+     - 18 dB
+     - -1.17
+     - 1.60e-2
+     - 1.51e-2
+     - 1.52e-2
+     - 1.40e-2
+     - 1.35e-2
+   * - Dual-reader
+     - 18 dB
+     - -0.17
+     - 1.25e-2
+     - 1.20e-2
+     - 1.24e-2
+     - 1.21e-2
+     - 1.23e-2
+   * - Dual-reader
+     - 18 dB
+     - +0.17
+     - 1.25e-2
+     - 1.21e-2
+     - 1.20e-2
+     - 1.19e-2
+     - 1.25e-2
+   * - Dual-reader
+     - 18 dB
+     - +1.17
+     - 1.36e-2
+     - 1.41e-2
+     - 1.43e-2
+     - 1.51e-2
+     - 1.68e-2
+   * - Dual-reader
+     - 18 dB
+     - +2.17
+     - 2.11e-2
+     - 2.24e-2
+     - 2.36e-2
+     - 2.53e-2
+     - 2.69e-2
+   * - Dual-reader
+     - 30 dB
+     - -2.17
+     - 9.10e-3
+     - 7.14e-3
+     - 6.10e-3
+     - 5.57e-3
+     - 4.55e-3
+   * - Dual-reader
+     - 30 dB
+     - -1.17
+     - 2.34e-3
+     - 1.88e-3
+     - 1.96e-3
+     - 1.66e-3
+     - 1.46e-3
+   * - Dual-reader
+     - 30 dB
+     - -0.17
+     - 1.12e-3
+     - 1.14e-3
+     - 1.34e-3
+     - 1.16e-3
+     - 1.37e-3
+   * - Dual-reader
+     - 30 dB
+     - +0.17
+     - 1.50e-3
+     - 1.21e-3
+     - 1.30e-3
+     - 1.32e-3
+     - 1.35e-3
+   * - Dual-reader
+     - 30 dB
+     - +1.17
+     - 1.66e-3
+     - 1.69e-3
+     - 2.00e-3
+     - 2.04e-3
+     - 2.42e-3
+   * - Dual-reader
+     - 30 dB
+     - +2.17
+     - 3.88e-3
+     - 5.36e-3
+     - 6.72e-3
+     - 6.55e-3
+     - 8.14e-3
+   * - SRTR
+     - 18 dB
+     - -2.17
+     - 1.10e-1
+     - 1.09e-1
+     - 1.08e-1
+     - 1.06e-1
+     - 1.05e-1
+   * - SRTR
+     - 18 dB
+     - -1.17
+     - 1.03e-1
+     - 9.93e-2
+     - 9.73e-2
+     - 9.64e-2
+     - 9.34e-2
+   * - SRTR
+     - 18 dB
+     - -0.17
+     - 8.77e-2
+     - 8.72e-2
+     - 8.80e-2
+     - 8.34e-2
+     - 8.39e-2
+   * - SRTR
+     - 18 dB
+     - +0.17
+     - 8.85e-2
+     - 8.40e-2
+     - 8.42e-2
+     - 8.54e-2
+     - 7.83e-2
+   * - SRTR
+     - 18 dB
+     - +1.17
+     - 7.53e-2
+     - 7.08e-2
+     - 7.11e-2
+     - 7.24e-2
+     - 7.05e-2
+   * - SRTR
+     - 18 dB
+     - +2.17
+     - 6.45e-2
+     - 6.16e-2
+     - 6.62e-2
+     - 6.34e-2
+     - 6.51e-2
+   * - SRTR
+     - 30 dB
+     - -2.17
+     - 4.44e-2
+     - 4.15e-2
+     - 3.78e-2
+     - 3.68e-2
+     - 3.54e-2
+   * - SRTR
+     - 30 dB
+     - -1.17
+     - 3.29e-2
+     - 3.04e-2
+     - 2.78e-2
+     - 2.70e-2
+     - 2.50e-2
+   * - SRTR
+     - 30 dB
+     - -0.17
+     - 2.09e-2
+     - 1.82e-2
+     - 1.77e-2
+     - 1.50e-2
+     - 1.43e-2
+   * - SRTR
+     - 30 dB
+     - +0.17
+     - 1.83e-2
+     - 1.50e-2
+     - 1.41e-2
+     - 1.24e-2
+     - 1.22e-2
+   * - SRTR
+     - 30 dB
+     - +1.17
+     - 9.21e-3
+     - 9.16e-3
+     - 8.14e-3
+     - 8.86e-3
+     - 8.05e-3
+   * - SRTR
+     - 30 dB
+     - +2.17
+     - 7.01e-3
+     - 6.38e-3
+     - 7.68e-3
+     - 7.72e-3
+     - 8.35e-3
+
+The rate moves with the plant's offset as much as with the mismatch, so the
+fair comparison is between two entries at the same plant offset. Entries
+-0.17 nm and +0.17 nm are one step apart. At 30 dB in dual-reader mode each
+reads the other's offset at 1.37e-3 and 1.50e-3 against 1.30e-3 and
+1.34e-3 on the matched entry, 5% and 12% more, which is near the counting
+noise of about 8%. At 18 dB the same pair differs by 3% or less, and in SRTR
+mode by 4% or less at both SNRs. Towards the ends the rate rises as the head
+moves outward, and this run cannot tell that apart from the mismatch. At
+30 dB a whole step outward from +2.17 nm raises the dual-reader rate by 21%,
+and from -2.17 nm by 49%.
+
+Tracking over the wider bank was measured in the float study only, with
+200 steps at 18 dB drawn from 0 to 2.5 nm and, separately, from -2.5 nm to
+0, on the front end's lanes. Every row runs ``offset_study.py --mode dual
+--span both --front-end --hyst-fraction 0.75 --steps=0:2.5 --steps=-2.5:0``
+with the options given. The RTL has not been run on the wider bank, because
+the testbench still holds the old span.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Estimator
+     - Thresholds from
+     - Other options
+     - 0 to 2.5 nm
+     - -2.5 nm to 0
+   * - Outer track cancelled (the RTL's)
+     - 18 dB and 30 dB
+     -
+     - 61.0%
+     - 60.0%
+   * - Outer track cancelled
+     - 18 dB
+     -
+     - 67.5%
+     - 66.5%
+   * - Outer track cancelled
+     - 18 dB and 30 dB
+     - ``--design-front-end``
+     - 62.5%
+     - 57.0%
+   * - Outer track cancelled
+     - 18 dB and 30 dB
+     - ``--reach 3``
+     - 66.0%
+     - 62.0%
+   * - Outer track cancelled
+     - 18 dB and 30 dB
+     - ``--oracle``
+     - 89.0%
+     - 79.5%
+   * - Outer track cancelled
+     - 18 dB
+     - ``--oracle``
+     - 90.5%
+     - 84.0%
+   * - Own track removed only
+     - 18 dB
+     -
+     - 80.0%
+     - 71.0%
+   * - Own track removed only
+     - 18 dB and 30 dB
+     -
+     - 80.0%
+     - 69.5%
+   * - Own track removed only
+     - 18 dB
+     - ``--reach 3``
+     - 83.5%
+     - 75.0%
+   * - Own track removed only
+     - 18 dB
+     - ``--reach 3 --design-front-end``
+     - 68.0%
+     - 71.5%
+   * - Own track removed only
+     - 18 dB
+     - ``--oracle``
+     - 96.5%
+     - 86.0%
+   * - SRTR energy ratio (the RTL's)
+     - 18 dB and 30 dB
+     - ``--mode srtr``
+     - 28.5%
+     - 34.0%
+
+Thresholds from both SNRs take ``--design-snr 18 30``, and the own-track
+rows take ``--candidate "cross-track, own removed"``. ``--design-front-end``
+designs the decision filters and weights on the front end's lanes instead of
+ideally sampled ones, ``--reach 3`` gives the decision filters seven taps,
+and ``--oracle`` puts the written bits in place of the slicer decisions.
+
+No variant reaches the 95% target. Most missed steps lie beyond 1.5 nm on
+either side, where the ratio flattens and its spread passes one bin. The
+rows with written bits bound what any better decision can give, whether it
+comes from a longer slicer filter or from the equalized output of the bank
+in force. That bound reaches 95% only for the own-track estimator on
+positive steps, so better decisions alone will not meet the target. With
+ideal sampling the RTL's estimator settles 79.0% and 77.5% of the same steps
+(``--design-snr 18 30`` without ``--front-end``), so the front end's lanes
+cost it about 18 points.
+
+The hardware each variant would take, against what it gives:
+
+* Designing the filters and weights on the front end's lanes costs nothing
+  in hardware. It gives nothing with three taps and loses with seven.
+* Seven-tap decision filters add four taps per lane and track, which is 64
+  more 5-by-8-bit products per clock in the slicer, four more table words,
+  and two more columns of pipeline skew. They give 2 to 5 points.
+* Products on the equalized output of the bank in force would move the
+  estimator behind the equalizer, which streams every segment with its
+  warm-up and tail and reads the overlap columns twice, so the windows would
+  have to follow the equalizer's segments. The written-bits rows bound the
+  gain of its better decisions.
+* Removing only the own track drops the cross-track side terms, the outer
+  slicer and the outer subtract, so it is smaller than what we build now.
+  It gives 5 to 19 points, most of them on positive steps. It is the change
+  we would make first once the new front end is in, after measuring it
+  there.
+
 Joint detector
 --------------
 

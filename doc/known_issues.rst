@@ -59,6 +59,13 @@ Targets missed or not measured
        odd energy ratio settles 3.5% of 200 steps (seed 64) and 6.7% of 30
        (seed 63), because the two energies differ by only about 3% over the
        bank range. Windows, bins and banks match the model in every run.
+       A bank over both offset signs (-2.5 nm to +2.5 nm in steps of 1/3 nm)
+       does not meet the target either. On the front end's lanes the float
+       study settles 61.0% of steps drawn from 0 to 2.5 nm and 60.0% from
+       -2.5 nm to 0 with the RTL's dual-reader estimator, 28.5% and 34.0%
+       in SRTR mode, and 96.5% and 86.0% at best with written bits in place
+       of the decisions (``offset_study.py --span both``, see the design
+       notes). The RTL has not been run on that bank.
    * - Timing lock, first sector of a read
      - Met in the model: 48 of 48 fresh 32,768-column sectors over the
        three modes and both signs of a 0.1% offset hold lock (``python3

@@ -25,8 +25,17 @@ SLIP_RATIO = 3.0
 SYNC_ATTEMPTS = 4
 EDGE = 16
 NUM_BINS = 16
-OFFSET_LOW = -0.2
-OFFSET_HIGH = 2.7
+# Bank spans: the one the committed tables serve, and both offset signs in steps of 1/3 nm
+SPANS = {"current": (-0.2, 2.7), "both": (-2.5, 2.5)}
+
+# Cost of running off the nearest entry: SNRs, entries and offsets off the entry in steps
+COST_SNRS = (18.0, 30.0)
+COST_ENTRIES = (1, 4, 7, 8, 11, 14)
+COST_STEPS = (0.0, 0.5, 1.0)
+COST_COLUMNS = 16384
+# A cost sector over this error rate has lost lock, which says nothing about the entry. SRTR
+# sectors at 18 dB reach 0.11 without a slip, and a slipped sector is near 0.45.
+COST_SLIPPED = 0.2
 
 # Target scale in equalizer output LSB. We put h0 at 48, not at the 63 the
 # tap field allows, because residuals saturate at 7 bits and a larger scale
@@ -41,8 +50,8 @@ NP_MIN = -32
 GEOMETRIES = {"dual": plant.MODE_DUAL, "srtr": plant.MODE_SRTR, "conv": plant.MODE_CONV}
 
 
-def bin_offsets():
-    return np.linspace(OFFSET_LOW, OFFSET_HIGH, NUM_BINS)
+def bin_offsets(span="current"):
+    return np.linspace(*SPANS[span], NUM_BINS)
 
 
 def training_set(mode, offset_nm, rng):
@@ -233,22 +242,85 @@ def quantize_bin(design, scale, offset_nm):
     }
 
 
-def design_set(mode, rng, training=None):
-    designs = [design_float(mode, offset, rng, training) for offset in bin_offsets()]
+def design_set(mode, rng, training=None, span="current"):
+    offsets = bin_offsets(span)
+    designs = [design_float(mode, offset, rng, training) for offset in offsets]
     scale = min(bin_scale(design) for design in designs)
-    entries = [quantize_bin(design, scale, offset) for design, offset in zip(designs, bin_offsets())]
+    entries = [quantize_bin(design, scale, offset) for design, offset in zip(designs, offsets)]
     return {"scale": round(float(scale), 4), "bins": entries}
 
 
 def design_mode(job):
-    name, seed, centred = job
+    name, seed, centred, span = job
     rng = np.random.default_rng([seed, list(GEOMETRIES).index(name), int(centred)])
-    return design_set(GEOMETRIES[name], rng, centred_training_set if centred else None)
+    return design_set(GEOMETRIES[name], rng, centred_training_set if centred else None, span)
 
 
-def design_all(seed=SEED, jobs=2):
+def cost_sector(job):
+    """Bit errors and bits of one whole-chain sector, bit-exact from the ADC
+    samples, with the plant at an offset and the equalizer on one entry."""
+    name, snr, offset_nm, bank, sector, tables = job
+    mode = GEOMETRIES[name]
+    rng = np.random.default_rng([2000 + sector, int(10 * snr), int(round(1000 * (offset_nm + 10)))])
+    for attempt in range(SYNC_ATTEMPTS):
+        afe, data = plant.chain_sector(mode, snr, COST_COLUMNS, FREQ_OFFSET, rng, offset_nm)
+        result = plant.chain_errors(afe, data, mode, tables["sets"][name]["bins"], bank,
+                                    plant.FE_STAGES + ("detector",))
+        if result is not None:
+            errors, erased = result
+            return int(errors.sum()), int(np.sum(~erased)) * len(data)
+    raise ValueError(f"sync mark missed in every sector of mode {name} at {offset_nm} nm and {snr} dB")
+
+
+def offset_cost(tables, names, sectors, jobs, snrs=COST_SNRS):
+    """Bit error rate with the plant on an entry's offset and half a step and
+    a whole step to either side of it, the equalizer held on that entry."""
+    centres = [entry["offset_nm"] for entry in tables["sets"][names[0]]["bins"]]
+    step = (centres[-1] - centres[0]) / (NUM_BINS - 1)
+    offsets = {}
+    work = []
+    for name in names:
+        for snr in snrs:
+            for bank in COST_ENTRIES:
+                centre = tables["sets"][name]["bins"][bank]["offset_nm"]
+                for off in sorted({sign * s for s in COST_STEPS for sign in (-1, 1)}):
+                    key = (name, snr, bank, off)
+                    offsets[key] = centre + off * step
+                    work += [key + (sector,) for sector in range(sectors)]
+    jobs_in = [(name, snr, offsets[name, snr, bank, off], bank, sector, tables)
+               for name, snr, bank, off, sector in work]
+    with concurrent.futures.ProcessPoolExecutor(max_workers=jobs) as pool:
+        results = list(pool.map(cost_sector, jobs_in))
+    counts = {}
+    slipped = []
+    for (name, snr, bank, off, sector), (errors, bits) in zip(work, results):
+        total = counts.setdefault((name, snr, bank, off), [0, 0])
+        if errors > COST_SLIPPED * bits:
+            slipped.append(f"{name} {snr:g} dB entry {bank} {off:+g} step sector {sector}: {errors / bits:.2e}")
+            continue
+        total[0] += errors
+        total[1] += bits
+    print("mode  SNR dB  entry  entry nm  " + "  ".join(f"{off:+5.1f} step" for off in
+                                                      sorted({s * c for c in COST_STEPS for s in (-1, 1)})))
+    for name in names:
+        for snr in snrs:
+            for bank in COST_ENTRIES:
+                centre = tables["sets"][name]["bins"][bank]["offset_nm"]
+                rates = [counts[name, snr, bank, off][0] / max(counts[name, snr, bank, off][1], 1)
+                         for off in sorted({s * c for c in COST_STEPS for s in (-1, 1)})]
+                print(f"{name:5s} {snr:6.0f}  {bank:5d}  {centre:8.3f}  " + "  ".join(f"{r:10.2e}" for r in rates),
+                      flush=True)
+    for line in slipped:
+        print(f"left out, lost lock: {line}")
+    return counts
+
+
+def design_all(seed=SEED, jobs=2, names=tuple(GEOMETRIES), span="current"):
+    options = "" if span == "current" else f" --span {span}"
+    if names != tuple(GEOMETRIES):
+        options += " --modes " + " ".join(names)
     out = {
-        "generated": "Generated by dv/model/design_tables.py, do not edit by hand",
+        "generated": f"Generated by dv/model/design_tables.py{options}, do not edit by hand",
         "seed": seed,
         "snr_db": SNR_DB,
         "train_columns": TRAIN_COLUMNS,
@@ -266,9 +338,9 @@ def design_all(seed=SEED, jobs=2):
         "sets": {},
     }
     with concurrent.futures.ProcessPoolExecutor(max_workers=jobs) as pool:
-        sets = list(pool.map(design_mode, [(name, seed, centred) for centred in (False, True) for name in GEOMETRIES]))
-    out["sets"] = dict(zip(GEOMETRIES, sets[: len(GEOMETRIES)]))
-    out["centred_sets"] = dict(zip(GEOMETRIES, sets[len(GEOMETRIES) :]))
+        sets = list(pool.map(design_mode, [(name, seed, centred, span) for centred in (False, True) for name in names]))
+    out["sets"] = dict(zip(names, sets[: len(names)]))
+    out["centred_sets"] = dict(zip(names, sets[len(names) :]))
     return out
 
 
@@ -287,8 +359,20 @@ def main(argv=None):
     parser.add_argument("--out", default=str(default_path()))
     parser.add_argument("--seed", type=int, default=SEED)
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--span", choices=sorted(SPANS), default="current",
+                        help="bank span: the committed -0.2 to 2.7 nm, or both signs from -2.5 to 2.5 nm")
+    parser.add_argument("--modes", nargs="+", choices=list(GEOMETRIES), default=list(GEOMETRIES),
+                        help="modes to design, all of them for a table the testbench reads")
+    parser.add_argument("--cost", metavar="TABLES",
+                        help="print the bit error rate off the nearest entry of these tables and stop")
+    parser.add_argument("--cost-sectors", type=int, default=4, help="sectors per point of --cost")
+    parser.add_argument("--cost-snrs", type=float, nargs="+", default=list(COST_SNRS), help="SNRs of --cost in dB")
     args = parser.parse_args(argv)
-    tables = design_all(args.seed, args.jobs)
+    if args.cost:
+        offset_cost(load(args.cost), [m for m in args.modes if m != "conv"], args.cost_sectors, args.jobs,
+                    args.cost_snrs)
+        return 0
+    tables = design_all(args.seed, args.jobs, tuple(args.modes), args.span)
     text = json.dumps(tables, indent=1)
 
     # One line per list of numbers keeps the file short and readable in diffs

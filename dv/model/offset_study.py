@@ -20,8 +20,12 @@ DESIGN_SNRS = []
 WINDOW = 256
 BOXCAR = model.EST_BOXCAR
 NUM_BINS = 16
-BIN_CENTERS = np.linspace(-0.2, 2.7, NUM_BINS)
+# Bank spans: the one the committed words serve, and both offset signs in steps of 1/3 nm
+SPANS = {"current": (-0.2, 2.7), "both": (-2.5, 2.5)}
+BIN_CENTERS = np.linspace(*SPANS["current"], NUM_BINS)
 BOUNDARIES = (BIN_CENTERS[:-1] + BIN_CENTERS[1:]) / 2
+# Degree of the log-ratio fit, which is odd in the offset over a span of both signs
+FIT_DEGREE = 2
 
 STEPS = 200
 STEP_COLUMNS = 4096
@@ -29,11 +33,14 @@ STEP_COLUMNS = 4096
 STEP_JITTER = WINDOW
 SETTLE_COLUMNS = 2048
 OFFSET_MAX = 2.5
+STEP_RANGES = [(0.0, OFFSET_MAX)]
 TARGET_RATE = 0.95
 
 DESIGN_OFFSET = 1.25
 TRAIN_COLUMNS = 40000
 CAL_OFFSETS = np.linspace(-0.3, 2.8, 32)
+# Seven-window groups per bin centre for the ratio spread
+RATIO_GROUPS = 16
 CAL_COLUMNS = 16384
 EDGE = 8
 
@@ -50,6 +57,17 @@ ROW_BELOW = 0
 ROW_TRACK0 = 1
 ROW_TRACK1 = 2
 ROW_ABOVE = 3
+
+
+def set_span(name):
+    """Bin centres, calibration offsets and fit of one bank span."""
+    global BIN_CENTERS, BOUNDARIES, CAL_OFFSETS, FIT_DEGREE, DESIGN_OFFSET
+    low, high = SPANS[name]
+    BIN_CENTERS = np.linspace(low, high, NUM_BINS)
+    BOUNDARIES = (BIN_CENTERS[:-1] + BIN_CENTERS[1:]) / 2
+    CAL_OFFSETS = np.linspace(low - 0.1, high + 0.1, 32)
+    FIT_DEGREE = 3 if name == "both" else 2
+    DESIGN_OFFSET = (low + high) / 2 if name == "both" else 1.25
 
 
 def plant_lanes(mode, offset_nm, columns, rng):
@@ -253,7 +271,7 @@ def threshold_table(cal_sums, hyst_fraction=HYST_FRACTION):
     boundary lies at the mean of their log ratios.
     """
     offsets = np.tile(CAL_OFFSETS, len(cal_sums) // len(CAL_OFFSETS))
-    fit = np.polyfit(offsets, np.log(cal_sums[:, 0] / cal_sums[:, 1]), 2)
+    fit = np.polyfit(offsets, np.log(cal_sums[:, 0] / cal_sums[:, 1]), FIT_DEGREE)
     boundary = np.exp(np.polyval(fit, BOUNDARIES)) * (1 << THR_FRAC)
     boundary = np.clip(np.round(boundary), 0, THR_MAX).astype(np.int64)
     lower = np.concatenate([[0], boundary])
@@ -365,9 +383,10 @@ def step_windows(first, length):
     return (first + SETTLE_COLUMNS) // WINDOW - 1, (first + length) // WINDOW
 
 
-def settle_rates(in_force, offsets, firsts):
+def settle_rates(in_force, offsets, firsts, missed=None):
     """Share of steps within one bin of truth from column 2,048 to the next
-    step, and share within one bin at column 2,048."""
+    step, and share within one bin at column 2,048. The offsets of the
+    steps that miss go into missed when it is given."""
     ends = list(firsts[1:]) + [firsts[-1] + STEP_COLUMNS]
     held = at_limit = 0
     for offset, first, end in zip(offsets, firsts, ends):
@@ -375,6 +394,8 @@ def settle_rates(in_force, offsets, firsts):
         error = np.abs(in_force[start:stop] - truth_bin(offset))
         held += bool(np.all(error <= 1))
         at_limit += bool(error[0] <= 1)
+        if missed is not None and not np.all(error <= 1):
+            missed.append(float(offset))
     return held / len(offsets), at_limit / len(offsets)
 
 
@@ -404,10 +425,10 @@ RECOMMENDED = {"dual": "cross-track, outer cancelled", "srtr": "energy ratio, ro
 MODES = {"dual": plant.MODE_DUAL, "srtr": plant.MODE_SRTR}
 
 
-def study(key, seed, sectors, front_end=False, accuracy=False, design_front_end=False):
-    """Settle rates of every candidate, or with accuracy set the share of
-    whole sectors that end on the right bin, every sector from bin 0."""
-    offsets = np.random.default_rng(seed).uniform(0.0, OFFSET_MAX, STEPS)
+def study(key, seed, sectors, front_end=False, accuracy=False, design_front_end=False, overrides=None):
+    """Settle rates of every candidate over each step range, or with accuracy
+    set the share of whole sectors that end on the right bin, every sector
+    from bin 0. Overrides replace options of the recommended candidate."""
     firsts = step_columns(np.random.default_rng([seed, 3]))
     # A sector of its own per step starts on a window boundary
     if sectors or accuracy:
@@ -415,20 +436,48 @@ def study(key, seed, sectors, front_end=False, accuracy=False, design_front_end=
     results = {}
     estimators = {}
     for name, candidate in CANDIDATES[key].items():
-        if (front_end or accuracy) and name != RECOMMENDED[key]:
+        if (front_end or accuracy or overrides) and name != RECOMMENDED[key]:
             continue
         products, options = candidate if isinstance(candidate, tuple) else (candidate, {})
+        options = dict(options, **(overrides or {}))
         lanes = fe_lanes if front_end else plant_lanes
         design = fe_lanes if design_front_end else plant_lanes
         estimator = Estimator(MODES[key], products, np.random.default_rng([seed, 1]), lanes, design=design, **options)
-        if accuracy:
-            in_force = estimator.track(offsets, firsts, np.random.default_rng([seed, 2]), True, bin_init=0)
-            results[name] = sector_accuracy(in_force, offsets)
-        else:
-            in_force = estimator.track(offsets, firsts, np.random.default_rng([seed, 2]), sectors)
-            results[name] = settle_rates(in_force, offsets, firsts)
+        estimator.missed = {}
+        for index, (low, high) in enumerate(STEP_RANGES):
+            # The first range keeps the draws the study has always used
+            offsets = np.random.default_rng(seed if index == 0 else [seed, 4, index]).uniform(low, high, STEPS)
+            if accuracy:
+                in_force = estimator.track(offsets, firsts, np.random.default_rng([seed, 2]), True, bin_init=0)
+                results[name, (low, high)] = sector_accuracy(in_force, offsets)
+            else:
+                in_force = estimator.track(offsets, firsts, np.random.default_rng([seed, 2]), sectors)
+                estimator.missed[low, high] = []
+                results[name, (low, high)] = settle_rates(in_force, offsets, firsts, estimator.missed[low, high])
         estimators[name] = estimator
     return results, estimators
+
+
+def ratio_curve(estimator, rng, groups=RATIO_GROUPS):
+    """Mean and spread of the seven-window ratio at every bin centre.
+
+    The spread is the standard deviation of one group's ratio divided by
+    the change of the mean ratio per bin, so 1.0 means that the ratio
+    wanders by one bin.
+    """
+    columns = groups * BOXCAR * WINDOW
+    ratios = []
+    for offset in BIN_CENTERS:
+        x, levels = estimator.lanes(estimator.mode, offset, columns, rng)
+        sums = estimator.window_sums(x, levels).reshape(2, groups, BOXCAR).sum(axis=2)
+        ratios.append(sums[0] / sums[1])
+    ratios = np.array(ratios)
+    mean = ratios.mean(axis=1)
+    slope = np.gradient(mean)
+    spread = ratios.std(axis=1, ddof=1) / np.abs(slope)
+    worst = np.abs(ratios - mean[:, None]).max(axis=1) / np.abs(slope)
+    monotonic = bool(np.all(np.diff(mean) > 0) or np.all(np.diff(mean) < 0))
+    return mean, spread, worst, monotonic
 
 
 def print_words(estimator):
@@ -498,32 +547,82 @@ def main(argv=None):
                         help="pool the threshold calibration over these SNRs")
     parser.add_argument("--hyst-fraction", type=float, default=HYST_FRACTION,
                         help="dual-reader HYST as a share of the median threshold step")
+    parser.add_argument("--span", choices=sorted(SPANS), default="current",
+                        help="bank span: the committed -0.2 to 2.7 nm, or both signs from -2.5 to 2.5 nm")
+    parser.add_argument("--steps", action="append", default=None, metavar="LOW:HIGH",
+                        help=f"offset range in nm that the steps are drawn from, repeated for more "
+                        f"(default 0:{OFFSET_MAX:g}, give a negative one as --steps=-2.5:0)")
+    parser.add_argument("--reach", type=int, default=None,
+                        help="decision filter taps either side of the centre for the recommended estimator")
+    parser.add_argument("--oracle", action="store_true",
+                        help="written bits in place of the slicer decisions, for the recommended estimator")
+    parser.add_argument("--design-offset", type=float, default=None,
+                        help="offset in nm that the decision filters and weights are designed at")
+    parser.add_argument("--candidate", default=None,
+                        help="estimator taken as the recommended one of each mode studied, by its name")
+    parser.add_argument("--ratio", action="store_true",
+                        help="print the seven-window ratio and its spread at every bin centre")
     args = parser.parse_args(argv)
+    global STEP_RANGES, DESIGN_OFFSET
+    set_span(args.span)
+    if args.design_offset is not None:
+        DESIGN_OFFSET = args.design_offset
+    if args.steps:
+        STEP_RANGES = [tuple(float(v) for v in text.split(":")) for text in args.steps]
+    if args.candidate:
+        for key in args.mode:
+            if args.candidate not in CANDIDATES[key]:
+                print(f"no estimator '{args.candidate}' in mode {key}")
+                return 1
+            RECOMMENDED[key] = args.candidate
+    overrides = {}
+    if args.reach is not None:
+        overrides["reach"] = args.reach
+    if args.oracle:
+        overrides["oracle"] = True
     DUAL_HYST_FRACTION = args.hyst_fraction
     SNR_DB = args.snr
     DESIGN_SNRS = args.design_snr
     if args.write:
+        if args.span != "current" or overrides or args.candidate:
+            print("the table words hold the committed span and three decision taps per lane")
+            return 1
         write_words(args.write, args.seed)
         return 0
 
     met = True
-    print(f"{STEPS} steps in 0 to {OFFSET_MAX} nm held {STEP_COLUMNS} columns, SNR {SNR_DB:g} dB, {NUM_BINS} bins")
+    ranges = ", ".join(f"{low:g} to {high:g} nm" for low, high in STEP_RANGES)
+    print(f"{STEPS} steps in {ranges} held {STEP_COLUMNS} columns, SNR {SNR_DB:g} dB, {NUM_BINS} bins "
+          f"from {BIN_CENTERS[0]:g} to {BIN_CENTERS[-1]:g} nm")
     if args.accuracy:
-        print("mode  estimator                      final bin nearest  within one")
+        print("mode  estimator                      steps nm     final bin nearest  within one")
     else:
-        print("mode  estimator                      within one bin from 2048  at 2048")
+        print("mode  estimator                      steps nm     within one bin from 2048  at 2048")
     for key in args.mode:
         results, estimators = study(key, args.seed, args.sectors, args.front_end, args.accuracy,
-                                    args.design_front_end)
-        for name, (held, at_limit) in results.items():
+                                    args.design_front_end, overrides)
+        for (name, (low, high)), (held, at_limit) in results.items():
             mark = "  recommended" if name == RECOMMENDED[key] else ""
+            steps = f"{low:g}:{high:g}"
             if args.accuracy:
-                print(f"{key:5s} {name:30s} {held:17.3f}  {at_limit:10.3f}{mark}")
+                print(f"{key:5s} {name:30s} {steps:12s} {held:17.3f}  {at_limit:10.3f}{mark}")
             else:
-                print(f"{key:5s} {name:30s} {held:24.3f}  {at_limit:7.3f}{mark}")
-        met = met and results[RECOMMENDED[key]][0] >= TARGET_RATE
+                print(f"{key:5s} {name:30s} {steps:12s} {held:24.3f}  {at_limit:7.3f}{mark}")
+            if name == RECOMMENDED[key]:
+                met = met and held >= TARGET_RATE
         if args.words:
             print_words(estimators[RECOMMENDED[key]])
+        for (low, high), missed in estimators[RECOMMENDED[key]].missed.items():
+            edges = np.linspace(low, high, 6)
+            counts = np.histogram(missed, edges)[0]
+            print(f"  missed steps in {low:g}:{high:g} nm by fifths of the range: {counts.tolist()}")
+        if args.ratio:
+            mean, spread, worst, monotonic = ratio_curve(estimators[RECOMMENDED[key]],
+                                                        np.random.default_rng([args.seed, 5]))
+            print(f"{key} seven-window ratio at {SNR_DB:g} dB, {'monotonic' if monotonic else 'not monotonic'}")
+            print("  offset nm  ratio    spread bins  worst bins")
+            for offset, value, deviation, peak in zip(BIN_CENTERS, mean, spread, worst):
+                print(f"  {offset:9.3f}  {value:7.4f}  {deviation:11.2f}  {peak:10.2f}")
     if not args.accuracy:
         print(f"target {TARGET_RATE:.2f} within one bin from column 2048: {'met' if met else 'missed'}")
     return 0 if met else 1
