@@ -913,6 +913,11 @@ the testbench still holds the old span.
      - 66.0%
      - 62.0%
    * - Outer track cancelled
+     - 18 dB
+     - ``--relative-hyst``
+     - 65.5%
+     - 59.5%
+   * - Outer track cancelled
      - 18 dB and 30 dB
      - ``--oracle``
      - 89.0%
@@ -932,6 +937,11 @@ the testbench still holds the old span.
      -
      - 80.0%
      - 69.5%
+   * - Own track removed only
+     - 18 dB
+     - ``--relative-hyst``
+     - 78.0%
+     - 76.0%
    * - Own track removed only
      - 18 dB
      - ``--reach 3``
@@ -957,7 +967,9 @@ Thresholds from both SNRs take ``--design-snr 18 30``, and the own-track
 rows take ``--candidate "cross-track, own removed"``. ``--design-front-end``
 designs the decision filters and weights on the front end's lanes instead of
 ideally sampled ones, ``--reach 3`` gives the decision filters seven taps,
-and ``--oracle`` puts the written bits in place of the slicer decisions.
+``--relative-hyst`` gives every bin a hysteresis of 0.75 of its own width
+instead of 0.75 of the median width, and ``--oracle`` puts the written bits
+in place of the slicer decisions.
 
 No variant reaches the 95% target. Most missed steps lie beyond 1.5 nm on
 either side, where the ratio flattens and its spread passes one bin. The
@@ -967,7 +979,11 @@ in force. That bound reaches 95% only for the own-track estimator on
 positive steps, so better decisions alone will not meet the target. With
 ideal sampling the RTL's estimator settles 79.0% and 77.5% of the same steps
 (``--design-snr 18 30`` without ``--front-end``), so the front end's lanes
-cost it about 18 points.
+cost it about 18 points. The own-track estimator's ratio runs from 0.58 to
+1.81 over the span, so one hysteresis for all bins is about twice as wide in
+bins below zero as above it. A hysteresis per bin evens the two signs for
+that estimator but gains nothing overall, and it costs the RTL's estimator
+2 to 7 points.
 
 The hardware each variant would take, against what it gives:
 

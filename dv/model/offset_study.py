@@ -51,6 +51,8 @@ WEIGHT_MAX = 127
 HYST_FRACTION = 0.25
 # Dual-reader hysteresis as a share of the median threshold step, SRTR keeps HYST_FRACTION
 DUAL_HYST_FRACTION = HYST_FRACTION
+# Hysteresis of each bin as a share of that bin's own width instead of one for all bins
+RELATIVE_HYST = False
 
 # Rows of plant.media for the written tracks -1, 0, 1 and 2
 ROW_BELOW = 0
@@ -276,7 +278,12 @@ def threshold_table(cal_sums, hyst_fraction=HYST_FRACTION):
     boundary = np.clip(np.round(boundary), 0, THR_MAX).astype(np.int64)
     lower = np.concatenate([[0], boundary])
     upper = np.concatenate([boundary, [THR_MAX]])
-    hyst = int(round(hyst_fraction * np.median(np.diff(boundary))))
+    steps = np.diff(boundary)
+    if RELATIVE_HYST:
+        # The end bins are open, so each takes the width of its neighbour
+        widths = np.concatenate([[steps[0]], steps, [steps[-1]]])
+        return lower, upper, np.round(hyst_fraction * widths).astype(np.int64)
+    hyst = int(round(hyst_fraction * np.median(steps)))
     return lower, upper, hyst
 
 
@@ -296,8 +303,9 @@ class Tracker:
             return self.bin
         scaled = total_rising << THR_FRAC
         c = self.bin
-        low_ok = c == 0 or scaled >= max(int(self.lower[c]) - self.hyst, 0) * total_falling
-        high_ok = c == NUM_BINS - 1 or scaled < (int(self.upper[c]) + self.hyst) * total_falling
+        hyst = int(self.hyst[c]) if np.ndim(self.hyst) else self.hyst
+        low_ok = c == 0 or scaled >= max(int(self.lower[c]) - hyst, 0) * total_falling
+        high_ok = c == NUM_BINS - 1 or scaled < (int(self.upper[c]) + hyst) * total_falling
         if not (low_ok and high_ok):
             self.bin = sum(int(scaled >= int(self.lower[b]) * total_falling) for b in range(1, NUM_BINS))
         return self.bin
@@ -560,11 +568,14 @@ def main(argv=None):
                         help="offset in nm that the decision filters and weights are designed at")
     parser.add_argument("--candidate", default=None,
                         help="estimator taken as the recommended one of each mode studied, by its name")
+    parser.add_argument("--relative-hyst", action="store_true",
+                        help="give every bin a hysteresis of its own, the share of its own width")
     parser.add_argument("--ratio", action="store_true",
                         help="print the seven-window ratio and its spread at every bin centre")
     args = parser.parse_args(argv)
-    global STEP_RANGES, DESIGN_OFFSET
+    global STEP_RANGES, DESIGN_OFFSET, RELATIVE_HYST
     set_span(args.span)
+    RELATIVE_HYST = args.relative_hyst
     if args.design_offset is not None:
         DESIGN_OFFSET = args.design_offset
     if args.steps:
@@ -584,7 +595,7 @@ def main(argv=None):
     SNR_DB = args.snr
     DESIGN_SNRS = args.design_snr
     if args.write:
-        if args.span != "current" or overrides or args.candidate:
+        if args.span != "current" or overrides or args.candidate or RELATIVE_HYST:
             print("the table words hold the committed span and three decision taps per lane")
             return 1
         write_words(args.write, args.seed)
