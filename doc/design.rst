@@ -982,7 +982,7 @@ ideal sampling the RTL's estimator settles 79.0% and 77.5% of the same steps
 cost it about 18 points. The own-track estimator's ratio runs from 0.58 to
 1.81 over the span, so one hysteresis for all bins is about twice as wide in
 bins below zero as above it. A hysteresis per bin evens the two signs for
-that estimator but gains nothing overall, and it costs the RTL's estimator
+that estimator but gains little overall, and it costs the RTL's estimator
 2 to 7 points.
 
 The hardware each variant would take, against what it gives:
