@@ -104,7 +104,7 @@ MIXED_TESTS = {"throughput", "lms", "mode_change", "lock_hold", "asperity_relock
 EB_CUT_TESTS = {"eq_cut_auto"}
 
 # Tests whose sectors carry their tag in the data (the testbench's number_bit)
-NUMBERED_TESTS = {"desc_stall"}
+NUMBERED_TESTS = {"desc_stall", "pair_lost_flush", "obuf_hold"}
 NUMBER_FIRST = 64
 NUMBER_REPEAT = 4
 

@@ -32,6 +32,7 @@ package srdc_tb_pkg;
   localparam int ModeDual = 2;
 
   // Sector status bits
+  localparam int SectorSyncMiss = 'h01;
   localparam int SectorDescLate = 'h02;
   localparam int SectorTruncated = 'h04;
   localparam int SectorOverflow = 'h08;

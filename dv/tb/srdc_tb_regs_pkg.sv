@@ -12,6 +12,8 @@ package srdc_tb_regs_pkg;
   localparam int StatusLevelLsb = 8;
   localparam logic [15:0] RegIntStatus = 16'h0010;
   localparam logic [31:0] IntFlushDone = 32'h10;
+  localparam logic [15:0] RegCntOvfCols = 16'h0040;
+  localparam logic [15:0] RegCntOverrun = 16'h0044;
   localparam logic [15:0] RegCntStatLost = 16'h0048;
   localparam logic [15:0] RegCntEbLost = 16'h004c;
   localparam logic [15:0] RegStat0 = 16'h0080;

@@ -4,6 +4,8 @@ bit apb_error;
 int record_slips[int];
 int refused_writes;
 logic [31:0] fe_loop_setting = FeLoopValue;
+// Leaves FE_SYNC_WIN at its reset value instead of the window around the testbench's mark
+bit reset_sync_window;
 localparam int ShadowWaitLimit = 20000;
 
 // ADC samples per recovered sample, LSB 2^-22
@@ -29,7 +31,7 @@ task automatic setup_registers();
   apb.write_ok(RegFeNco, nco_step(first));
   apb.write_ok(RegFeAcq, {16'(preamble_len), 16'(AcqLen)});
   apb.write_ok(RegFeSync, {16'hffff, SyncPattern});
-  apb.write_ok(RegFeSyncWin, sync_window(first));
+  if (!reset_sync_window) apb.write_ok(RegFeSyncWin, sync_window(first));
   void'($value$plusargs("det_lms=%d", det_lms));
   apb.write_ok(RegDet, 32'(LlrShift) | (32'(det_lms & 1) << 8));
   load_shadow(bank_script);
@@ -147,7 +149,7 @@ task automatic follow_rates();
           ))) begin
         wait_play_clock(previous.start_clock + 40);
         apb.write_ok(RegFeNco, nco_step(sector));
-        apb.write_ok(RegFeSyncWin, sync_window(sector));
+        if (!reset_sync_window) apb.write_ok(RegFeSyncWin, sync_window(sector));
       end
       previous = sector;
     end

@@ -1473,6 +1473,248 @@ task automatic test_pair_lost();
   expect_status(after_read.sectors[0].tag, 0);
 endtask
 
+// Given-up pairing ended by a datapath reset that waits behind a held output. A read rises
+// during the flush and gets no sector, so the first descriptor taken after the flush is retired
+// DESC_LATE for it and every later read pairs with its own. Every sector carries its tag in its
+// data, and the runner checks each packet against its tag.
+localparam int FlushHoldClocks = 5000;
+localparam int FlushRiseClocks = 1000;
+localparam int FlushLaterGapCols = 16000;
+
+task automatic test_pair_lost_flush();
+  read_plan lost_reads[$];
+  read_plan flush_read;
+  read_plan later_reads[$];
+  logic [31:0] status;
+  int flush_clock;
+  int busy_clock;
+  checker_setup();
+  packet_check.check_latency = 0;
+  for (int r = 0; r < PairLostReads; r++) begin
+    read_plan read = new_read(ModeDual, '{24});
+    read.gap_cols  = 60;
+    read.tail_cols = 60;
+    lost_reads.push_back(read);
+  end
+  flush_read = new_read(ModeDual, '{2000});
+  flush_read.gap_cols = PairLostResumeCols;
+  later_reads.push_back(new_read(ModeDual, '{4096, 4096}));
+  later_reads[0].gap_cols = FlushLaterGapCols;
+  later_reads.push_back(new_read(ModeDual, '{2000}));
+  later_reads.push_back(new_read(ModeDual, '{4096, 3000, 4096}));
+  foreach (reads[r]) foreach (reads[r].sectors[s]) reads[r].sectors[s].numbered = 1;
+  play_reads();
+  foreach (ctrl.pending[i])
+    if (ctrl.pending[i].sector == lost_reads[0].sectors[0])
+      ctrl.pending[i].not_before = lost_reads[$].fall_clock + 40;
+  hold_read(flush_read);
+  foreach (later_reads[r]) hold_read(later_reads[r]);
+  fork
+    follow_rates();
+    poll_records();
+  join_none
+
+  // Output held from the last lost descriptor on, so that a retired packet waits at the port. The
+  // status FIFO is emptied before, because the flushed sectors all give records at once.
+  while (ctrl.accepted.items.size() < PairLostReads &&
+         play_clock < flush_read.rise_clock - FlushRiseClocks)
+    @(posedge clk);
+  sink.hold_low = 1;
+  polling = 0;
+  wait_play_clock(flush_read.rise_clock - FlushRiseClocks);
+  apb.read_ok(RegStatus, status);
+  if ((status & StatusPairLost) == 0 || !tvalid || ctrl.accepted.items.size() != PairLostReads)
+  begin
+    $error("before the reset: STATUS 0x%08x, TVALID %0b, %0d of %0d descriptors taken", status,
+           tvalid, ctrl.accepted.items.size(), PairLostReads);
+    errors++;
+  end
+
+  flush_clock = play_clock;
+  apb.write_ok(RegCtrl, CtrlDpReset);
+  packet_check.skip_limit = ctrl.accepted.items.size();
+  release_read(flush_read);
+  foreach (later_reads[r]) release_read(later_reads[r]);
+  wait_play_clock(flush_read.rise_clock + 1);
+  apb.read_ok(RegStatus, status);
+  if ((status & StatusFlushBusy) == 0) begin
+    $error("the flush was over before the read rose at clock %0d", flush_read.rise_clock);
+    errors++;
+  end
+
+  // Release the output and wait for the flush
+  wait_play_clock(flush_clock + FlushHoldClocks);
+  sink.hold_low = 0;
+  status = StatusFlushBusy;
+  while ((status & StatusFlushBusy) != 0 && play_clock < later_reads[0].rise_clock)
+    apb.read_ok(RegStatus, status);
+  busy_clock = play_clock;
+  if ((status & (StatusFlushBusy | StatusPairLost)) != 0) begin
+    $error("STATUS 0x%08x after the datapath reset", status);
+    errors++;
+  end
+  $display(
+      "pair_lost_flush: reset at clock %0d, read rise at %0d, flush over by %0d, next read at %0d",
+      flush_clock, flush_read.rise_clock, busy_clock, later_reads[0].rise_clock);
+  apb.read_ok(RegIntStatus, status);
+  apb.write_ok(RegIntStatus, IntFlushDone);
+  read_records();
+  drain();
+  read_records();
+
+  apb.read_ok(RegCntStatLost, status);
+  if (status != 0) begin
+    $error("%0d status records lost", status);
+    errors++;
+  end
+  foreach (lost_reads[r]) begin
+    int tag = lost_reads[r].sectors[0].tag;
+    if (!packet_check.flushed.exists(tag)) expect_status(tag, SectorDescLate);
+  end
+  expect_status(flush_read.sectors[0].tag, SectorDescLate);
+  foreach (later_reads[r])
+    foreach (later_reads[r].sectors[s]) expect_status(later_reads[r].sectors[s].tag, 0);
+  if (packet_check.records != ctrl.accepted.items.size()) begin
+    $error("%0d status records for %0d descriptors", packet_check.records,
+           ctrl.accepted.items.size());
+    errors++;
+  end
+endtask
+
+// Back-to-back sectors of the longest length at a frequency offset, the first mark destroyed.
+// The missed sector takes its nominal extent, and the next mark must still fall inside its
+// window, so every later sector syncs and holds the lock bound in every block.
+localparam int CascadeLength = 65535;
+localparam int CascadeSectors = 3;
+
+task automatic test_miss_cascade();
+  read_plan read;
+  int lengths[$];
+  int length = CascadeLength;
+  void'($value$plusargs("length=%d", length));
+  reset_sync_window = $test$plusargs("sync_win_reset");
+  checker_setup();
+  if (freq_ppm == 0) plant.freq_offset = 0.001;
+  repeat (CascadeSectors) lengths.push_back(length);
+  read = new_read(ModeDual, lengths);
+  read.sectors[0].sync_destroyed = 1;
+  for (int s = 1; s < read.sectors.size(); s++) captured[read.sectors[s].tag] = {};
+  fork
+    capture_columns();
+  join_none
+  run_reads();
+  read_records();
+
+  expect_status(read.sectors[0].tag, SectorSyncMiss);
+  for (int s = 1; s < read.sectors.size(); s++) begin
+    sector_plan sector = read.sectors[s];
+    int total = 0;
+    int worst = 0;
+    int worst_column = 0;
+    expect_status(sector.tag, 0);
+    if (captured[sector.tag].size() != sector.length) begin
+      $error("tag %0d: %0d of %0d columns captured", sector.tag, captured[sector.tag].size(),
+             sector.length);
+      errors++;
+      continue;
+    end
+    for (int b = 0; b + HoldBlock <= sector.length; b += HoldBlock) begin
+      int count = block_errors(sector, b, HoldBlock);
+      total += count;
+      if (count > worst) begin
+        worst = count;
+        worst_column = b;
+      end
+    end
+    $display(
+        "miss_cascade: tag %0d, %0d ppm, %0d bit errors in %0d bits, worst block at column %0d has %0d (limit %0d)",
+        sector.tag, int'(plant.freq_offset * 1.0e6), total, sector.length * tracks_of(sector),
+        worst_column, worst, HoldBlockLimit[ModeDual]);
+    if (worst > HoldBlockLimit[ModeDual]) begin
+      $error("tag %0d lost lock: %0d errors in the block at column %0d", sector.tag, worst,
+             worst_column);
+      errors++;
+    end
+  end
+endtask
+
+// Long stretches of the output held low while the four engines finish segments. A sector whose
+// last segment is short lets that engine finish ahead of the one dispatched before it, so the
+// engines' output areas fill while the reassembly waits for the earlier segment. Every packet
+// must match the model or end early with its status, with one TLAST per sector.
+localparam int ObufSectors = 16;
+localparam int ObufHoldMin = 100;
+localparam int ObufHoldMax = 1500;
+localparam int ObufFreeMin = 300;
+localparam int ObufFreeMax = 1500;
+
+task automatic hold_output_in_stretches(int last_clock);
+  random_source stretches = new(longint'(seed) * 13 + 5);
+  while (play_clock < last_clock) begin
+    sink.hold_low = 1;
+    repeat (ObufHoldMin + stretches.below(ObufHoldMax - ObufHoldMin)) @(posedge clk);
+    sink.hold_low = 0;
+    repeat (ObufFreeMin + stretches.below(ObufFreeMax - ObufFreeMin)) @(posedge clk);
+  end
+endtask
+
+task automatic test_obuf_hold();
+  read_plan read;
+  int lengths[$];
+  int overflowed = 0;
+  int overran = 0;
+  int dropped = 0;
+  logic [31:0] ovf_cols;
+  logic [31:0] overrun_segments;
+  packet_check.check_latency = 0;
+  checker_setup();
+  if (freq_ppm == 0) plant.freq_offset = 0.001;
+
+  // One to four full segments, then a short one
+  for (int i = 0; i < ObufSectors; i++) lengths.push_back(1024 * (1 + i % 4) + 1 + 16 * (i / 4));
+  read = new_read(ModeDual, lengths);
+  foreach (read.sectors[s]) read.sectors[s].numbered = 1;
+  play_reads();
+  fork
+    follow_rates();
+    hold_output_in_stretches(read.sectors[$].end_clock);
+  join_none
+  drain();
+  read_records();
+
+  // Status and column count of every packet
+  foreach (read.sectors[s]) begin
+    int tag = read.sectors[s].tag;
+    int status = packet_check.closing_status(tag);
+    if ((status & ~(SectorOverflow | SectorOverrun)) != 0) begin
+      $error("tag %0d closed with status 0x%02x", tag, status);
+      errors++;
+    end
+    if ((status & SectorOverflow) != 0) overflowed++;
+    if ((status & SectorOverrun) != 0) overran++;
+    if (status == SectorOverflow)
+      dropped += read.sectors[s].length - packet_check.packet_columns[tag];
+  end
+  apb.read_ok(RegCntOvfCols, ovf_cols);
+  apb.read_ok(RegCntOverrun, overrun_segments);
+  $display(
+      "obuf_hold: %0d sectors, %0d OVERFLOW, %0d OVERRUN, CNT_OVF_COLS %0d (%0d columns missing), CNT_OVERRUN %0d",
+      read.sectors.size(), overflowed, overran, ovf_cols, dropped, overrun_segments);
+  if (overflowed == 0 || overflowed == read.sectors.size()) begin
+    $error("%0d of %0d sectors overflowed, so the holds give no mix of whole and cut packets",
+           overflowed, read.sectors.size());
+    errors++;
+  end
+  if (overran == 0 && int'(ovf_cols) != dropped) begin
+    $error("CNT_OVF_COLS %0d for %0d columns dropped", ovf_cols, dropped);
+    errors++;
+  end
+  if (packet_check.records != read.sectors.size()) begin
+    $error("%0d status records for %0d sectors", packet_check.records, read.sectors.size());
+    errors++;
+  end
+endtask
+
 task automatic run_test();
   void'($value$plusargs("bank=%d", default_bank));
   mode_bank = '{default_bank, default_bank, default_bank};
@@ -1544,6 +1786,9 @@ task automatic run_test();
     "desc_stall": test_desc_stall();
     "gate_fall_end": test_gate_fall_end();
     "pair_lost": test_pair_lost();
+    "pair_lost_flush": test_pair_lost_flush();
+    "miss_cascade": test_miss_cascade();
+    "obuf_hold": test_obuf_hold();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
 endtask
