@@ -1480,6 +1480,7 @@ endtask
 localparam int FlushHoldClocks = 5000;
 localparam int FlushRiseClocks = 1000;
 localparam int FlushLaterGapCols = 16000;
+localparam int FlushInFlight = 8;
 
 task automatic test_pair_lost_flush();
   read_plan lost_reads[$];
@@ -1488,6 +1489,7 @@ task automatic test_pair_lost_flush();
   logic [31:0] status;
   int flush_clock;
   int busy_clock;
+  int drop_pct = sink.drop_pct;
   checker_setup();
   packet_check.check_latency = 0;
   for (int r = 0; r < PairLostReads; r++) begin
@@ -1514,12 +1516,15 @@ task automatic test_pair_lost_flush();
     poll_records();
   join_none
 
-  // Output held from the last lost descriptor on, so that a retired packet waits at the port. The
-  // status FIFO is emptied before, because the flushed sectors all give records at once.
-  while (ctrl.accepted.items.size() < PairLostReads &&
+  // The retired packets leave slowly, so that their records can be read as they go and the
+  // status FIFO has room for the FLUSHED records. The output is held with a few still in flight,
+  // so that one of them waits at the port.
+  sink.drop_pct = 97;
+  while (packet_check.packets < PairLostReads - FlushInFlight &&
          play_clock < flush_read.rise_clock - FlushRiseClocks)
     @(posedge clk);
   sink.hold_low = 1;
+  sink.drop_pct = drop_pct;
   polling = 0;
   wait_play_clock(flush_read.rise_clock - FlushRiseClocks);
   apb.read_ok(RegStatus, status);
