@@ -394,10 +394,11 @@ further sector starts until the gate has fallen and risen again, the late
 sector's descriptor is retired ``DESC_LATE`` when it arrives, and the rest of
 its read is retired ``ABANDONED``, in the order given below.
 
-A sector's extent therefore never depends on when its descriptor pairs. The
-front end's run of a late sector starts by sector clock qd-1, so the nominal
-extent of a sector whose mark is missed comes from the formula in `Sector
-end`_ and not from the run start.
+The front end's run of a late sector starts by sector clock qd-1. With its
+mark found, the sector ends where its data ends, whenever its descriptor
+paired. With its mark missed, the count that ends it makes up for the clocks
+before the run (see `Sector end`_), so it ends about where it would have
+ended with its descriptor on time.
 
 Example: ``sync_win_start`` is 64 and ``sync_win_len`` is 1,200, so qd is
 316. A sector has ``sec_start_o`` in clock 1,000 with the queue empty. A
@@ -412,6 +413,8 @@ in the same way, with ``sec_abort_o`` in the clock after the fall. A
 the front end sends nothing for it. The next descriptor to arrive is consumed by it and is
 retired as an empty packet with ``DESC_LATE`` under its own tag. A
 descriptor taken in clock a is too late when the gate is low in clock a+1.
+A read whose gate rises while a datapath reset is pending gets no sector and
+owes its first descriptor in the same way (step 1 of `Datapath reset`_).
 
 Retired descriptors
 ~~~~~~~~~~~~~~~~~~~
@@ -515,10 +518,20 @@ no sector at any later rise of the gate, and retires every descriptor it
 takes as if each read's sector had been late, the first descriptor of each
 read with ``DESC_LATE`` and the rest of the read with ``ABANDONED``. Only a
 datapath reset written while ``STATUS.PAIR_LOST`` is set ends this. In its
-``flush_o`` clock the count of owed descriptors is zero and
-``STATUS.PAIR_LOST`` is low, and descriptors taken after it pair with the
-reads that follow. Software should therefore offer only descriptors of
-reads that start after the reset.
+first ``flush_req_o`` clock the count of owed descriptors is zero and
+``STATUS.PAIR_LOST`` is low. A read whose gate rises from that clock on
+while the flush is still pending is owed a descriptor like any read that
+starts during a flush (see `Datapath reset`_), and the reads after the flush
+pair with the descriptors that follow. Software should therefore offer only
+descriptors of reads that start after the reset was written, including those
+that start during the flush.
+
+Example: ``STATUS.PAIR_LOST`` is set and the output has been held not ready
+for a while. ``CTRL.DP_RESET`` is written, ``flush_req_o`` rises in clock
+10,000, and the output stays stalled until clock 15,000, so ``flush_o``
+comes after that. A read whose gate rises in clock 11,000 gets no sector and
+is owed. Its descriptor, taken after ``flush_o``, is retired ``DESC_LATE``,
+and the next read pairs with the descriptor after it.
 
 Errors and their outcomes
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -541,7 +554,8 @@ Errors and their outcomes
        descriptor is retired ``DESC_LATE`` and the rest of its read
        ``ABANDONED``.
    * - A sector becomes ``DESC_LATE`` while 255 are owed
-     - Pairing is given up until a datapath reset (``STATUS.PAIR_LOST``).
+     - Pairing is given up until a datapath reset is requested
+       (``STATUS.PAIR_LOST``).
    * - Gate falls in the clock of ``sec_end_i``
      - The sector ends normally, with no ``sec_abort_o`` and no next sector.
        The rest of an unfinished read is ``ABANDONED``.
@@ -625,8 +639,13 @@ registers, tables, counters and status FIFO alone. The sequence is:
 1. ``flush_req_o`` rises two clocks after the setup phase of the write, and
    ``desc_ready_o`` and ``retire_valid_o`` go low with it. No sector starts
    while ``flush_req_o`` is high. A read whose gate rises in that time gets
-   no sector and is treated like a ``DESC_LATE`` sector, so its descriptor
-   does not pair with a later read.
+   no sector and is counted as owed, like a ``DESC_LATE`` sector, so its
+   descriptor is retired ``DESC_LATE`` and does not pair with a later read.
+   The flush can stay pending for as long as the output holds its beat, and
+   every rise in that time counts. A reset written while pairing is given
+   up clears ``STATUS.PAIR_LOST`` and the owed count as ``flush_req_o``
+   rises (see `Sectors in flight`_), so the rises during its flush count
+   too.
 2. The output stage lets the beat it presents finish its handshake. If a
    packet is still open at the port, the output stage closes it with one more
    beat that has ``TKEEP`` all zero and ``TLAST`` set. Its status is
@@ -1013,8 +1032,8 @@ Writing 0 to a ``CTRL`` bit has no effect.
    * - 3
      - ``PAIR_LOST``
      - Pairing of sectors and descriptors has been given up (see `Sectors in
-       flight`_). Low from the ``flush_o`` clock of a datapath reset written
-       while it is set.
+       flight`_). Low from the first ``flush_req_o`` clock of a datapath
+       reset written while it is set.
    * - 12:8
      - ``STAT_LEVEL``
      - Records in the status FIFO, 0 to 16.
@@ -1163,8 +1182,17 @@ Configuration registers
 These fields are latched into a sector's context when the sector is paired
 with its descriptor, so a write reaches the next sector that is paired, never
 one already running. Their meaning and units are defined in `Front end`_ and, for ``llr_shift``, in the detection arithmetic. The reset
-values give a dual-reader sector with a 128-column preamble, the default sync
-mark and unity gain.
+values give a dual-reader sector at 2.0 G columns per second with a
+256-column preamble, the default sync mark and unity gain.
+
+The reset sync window runs from sample 156 to sample 331. A sector that
+starts 81 to 84 samples into its preamble has the last bit of its mark at
+sample 241 to 244, and the window still holds it when the sector starts 79
+samples early or late. That is the drift of the longest sector (65,807
+columns with the 256-column preamble) at a 0.1% frequency offset, should a
+missed sector's count not follow the media. A 128-column preamble puts the
+mark at sample 88, too early for a window that cannot open before sample 64
+to allow for that drift.
 
 .. list-table::
    :header-rows: 1
@@ -1229,7 +1257,7 @@ mark and unity gain.
    * -
      - 31:16
      - ``preamble_len``
-     - 128
+     - 256
    * - ``FE_SYNC`` 0x0114
      - 15:0
      - ``sync_pattern``
@@ -1241,11 +1269,11 @@ mark and unity gain.
    * - ``FE_SYNC_WIN`` 0x0118
      - 15:0
      - ``sync_win_start``
-     - 64
+     - 156
    * -
      - 31:16
      - ``sync_win_len``
-     - 256
+     - 176
    * - ``FE_SYNC_TOL`` 0x011C
      - 3:0
      - ``sync_tol``
@@ -1933,18 +1961,51 @@ The sector's extent ends at a clock ``qe``:
 - With the mark found, ``qe`` is the clock of the last sample of column
   ``length - 1``, which is ``ks + length`` in conventional and dual-reader
   mode and ``ks + 2 * length + 1`` in SRTR mode.
-- With the mark missed, the sector occupies its nominal extent, and
-  ``qe = max(ceil(max(Nend, Wend) / 4) - 1, qv)`` with
-  ``Nend = floor((preamble_len + 16 + length) * spc * nco_step / 2^22)``
-  and ``Wend = sync_win_start + sync_win_len``.
+- With the mark missed, the sector occupies its nominal extent of
+  ``K = (preamble_len + 16 + length) * spc`` recovered samples, counted on
+  the sector's own NCO. Every clock ``q`` of the run adds its instants to a
+  count, each instant twice while ``q < 2 * qv + 21`` and once from then on.
+  With ``qc`` the first clock whose instants bring the count to ``K`` or
+  more,
+
+  .. code-block:: text
+
+     qe = max(qc, ceil(Wend / 4) - 1),   Wend = sync_win_start + sync_win_len
 
 ``sec_end_o`` is high in the clock that is 20 clocks after sector clock
-``qe``, so the next sector can start 21 clocks after it. Note that ``qe`` of a
-missed sector follows from the formula alone and not from the clock in which
-the window was seen to close. Those 84 ADC samples
-fall at the start of the next sector's preamble on the media, so the preamble
-and the sync window must allow for them. Recovered samples after the last
-sample of column ``length - 1`` belong to no sector.
+``qe``, so the next sector can start 21 clocks after it. Those 81 to 84 ADC
+samples fall at the start of the next sector's preamble on the media, so the
+preamble and the sync window must allow for them. Recovered samples after
+the last sample of column ``length - 1`` belong to no sector.
+
+The NCO follows the media, so a missed sector ends where its data ends at
+the frequency the loop has learned, and that frequency carries into the next
+sector's sync window. The doubled clocks stand in for the part of the sector
+that passed before its run started: the 21 clocks between the previous
+sector's extent end and this sector's start, and the ``qv`` clocks of a late
+run. A sector after a missed mark therefore starts as far into its preamble
+as the missed sector started into its own, to within a few samples, which
+is where it would have started after a found mark. Only a late run whose
+count reaches ``K`` while it still counts twice, a sector shorter than about
+``2 * qv + 21`` clocks, ends later than it would have on time. The count goes on
+after the window has closed, and the window's end bounds ``qe`` only for a
+sector shorter than its window. A missed sector that is aborted at or before
+``qe`` ends at the abort (see `Abort`_), and the count has no effect.
+
+Example: a dual-reader sector with ``nco_step = 0x4CCCCD`` (1.2 samples), a
+256-column preamble and 32,768 data columns starts with its context valid
+(``qv = 0``), so ``K`` is 33,040. Its first 21 clocks hold 70 instants, which
+count 140, and each later clock adds about 3.33, so with no offset the count
+reaches ``K`` in about clock 9,890, 84 samples before sample
+``K * 1.2``. At a frequency offset of +0.1% (the ADC 0.1% fast against the
+media) the loop's steps are 0.1% longer, and ``qe`` comes about 10 clocks
+(40 samples) later, as does the end of the sector's data.
+
+Note that ``qe`` of a missed sector follows from the count and the window
+alone, not from the clock in which the window was seen to close. Should the
+count still be off, for example after a loop slip, the next sector's mark
+moves in its window by as much. The reset values of the window allow for the
+drift of the longest sector at a 0.1% offset (`Configuration registers`_).
 
 Status bits from the sequencer (``sec_status_i``, for example ``NO_SLOT``) go
 into the sector's closing beat. The front end adds ``SYNC_MISS`` when the
