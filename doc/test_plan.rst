@@ -333,6 +333,36 @@ cores without loading the machine past that count.
        descriptors are retired ``DESC_LATE``. A datapath reset must clear
        it, and the next read, whose descriptor comes after the reset, must
        pair and decode.
+   * - ``pair_lost_flush``
+     - The reads of ``pair_lost``, whose retired packets leave slowly while
+       their records are read. The output is held with eight of them still
+       in flight, so that one waits at the port, and the datapath reset is
+       written 1,000 clocks before the next read's gate rises. The output
+       stays held for 5,000 clocks after the reset, so that read rises and
+       falls while the flush is pending, and ``STATUS.FLUSH_BUSY`` must
+       still be set at its rise. Its descriptor, offered from the reset on,
+       must be retired ``DESC_LATE``, and three later reads must pair and
+       end clean. Every sector carries its tag in its data, as in
+       ``desc_stall``, and no status record may be lost.
+   * - ``miss_cascade``
+     - Three back-to-back dual-reader sectors of 65,535 columns, the longest
+       a descriptor allows, at +0.1% and at -0.1%, with the first mark
+       destroyed. The first sector must end ``SYNC_MISS``, and the two after
+       it must find their marks, end clean and keep every 1,024-column block
+       within the ``lock_hold`` block bound. Two seeds use the testbench's
+       window and two (``sync_win_reset``) leave ``FE_SYNC_WIN`` at its reset
+       value.
+   * - ``obuf_hold``
+     - Sixteen back-to-back dual-reader sectors at +0.1% of one to four full
+       segments and a short last one, so that an engine can finish a short
+       segment ahead of the full one dispatched before it. The output is held
+       not ready for 100 to 1,500 clocks at a time, with 300 to 1,500 clocks
+       between. Every packet must match the model or be a prefix of it that
+       ends with ``OVERFLOW`` (or carry ``OVERRUN``), each sector must give
+       one ``TLAST`` before the drain watchdog, the run must give both whole
+       and cut packets, and ``CNT_OVF_COLS`` must equal the columns missing
+       from the ``OVERFLOW`` packets. The test reports the clocks in which an
+       engine had no output area left to promise.
 
 Lock limits
 -----------

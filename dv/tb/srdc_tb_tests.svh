@@ -1653,6 +1653,16 @@ localparam int ObufHoldMax = 1500;
 localparam int ObufFreeMin = 300;
 localparam int ObufFreeMax = 1500;
 
+// Clocks in which some engine has no output area left to promise
+int room_waits;
+
+task automatic watch_output_room();
+  forever begin
+    @(posedge clk);
+    if (rst_n && dut.u_detector.ob_room != '1) room_waits++;
+  end
+endtask
+
 task automatic hold_output_in_stretches(int last_clock);
   random_source stretches = new(longint'(seed) * 13 + 5);
   while (play_clock < last_clock) begin
@@ -1683,6 +1693,7 @@ task automatic test_obuf_hold();
   fork
     follow_rates();
     hold_output_in_stretches(read.sectors[$].end_clock);
+    watch_output_room();
   join_none
   drain();
   read_records();
@@ -1703,8 +1714,8 @@ task automatic test_obuf_hold();
   apb.read_ok(RegCntOvfCols, ovf_cols);
   apb.read_ok(RegCntOverrun, overrun_segments);
   $display(
-      "obuf_hold: %0d sectors, %0d OVERFLOW, %0d OVERRUN, CNT_OVF_COLS %0d (%0d columns missing), CNT_OVERRUN %0d",
-      read.sectors.size(), overflowed, overran, ovf_cols, dropped, overrun_segments);
+      "obuf_hold: %0d sectors, %0d OVERFLOW, %0d OVERRUN, CNT_OVF_COLS %0d (%0d columns missing), CNT_OVERRUN %0d, %0d clocks without output room",
+      read.sectors.size(), overflowed, overran, ovf_cols, dropped, overrun_segments, room_waits);
   if (overflowed == 0 || overflowed == read.sectors.size()) begin
     $error("%0d of %0d sectors overflowed, so the holds give no mix of whole and cut packets",
            overflowed, read.sectors.size());
