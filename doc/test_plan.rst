@@ -354,15 +354,23 @@ cores without loading the machine past that count.
        value.
    * - ``obuf_hold``
      - Sixteen back-to-back dual-reader sectors at +0.1% of one to four full
-       segments and a short last one, so that an engine can finish a short
-       segment ahead of the full one dispatched before it. The output is held
+       segments and a short last one of 1 to 49 columns, so that an engine
+       can finish a short segment ahead of the full one dispatched before
+       it. Three seeds take one or two full segments at most (``full``), two
+       with a longer short segment (``short``). The output is held
        not ready for 100 to 1,500 clocks at a time, with 300 to 1,500 clocks
        between. Every packet must match the model or be a prefix of it that
        ends with ``OVERFLOW`` (or carry ``OVERRUN``), each sector must give
        one ``TLAST`` before the drain watchdog, the run must give both whole
        and cut packets, and ``CNT_OVF_COLS`` must equal the columns missing
        from the ``OVERFLOW`` packets. The test reports the clocks in which an
-       engine had no output area left to promise.
+       engine had no output area left to promise. Seeds 73 and 77 reach that
+       limit for 269 clocks each and seed 82 for 40 (``make test-top``).
+       With the engines' wait forced off (``dut.u_detector.ob_room`` forced
+       high in a copy of the testbench), seed 73 still passes, so the
+       stimulus fills the promised areas but no output buffer really
+       overruns, and the test does not show that it would catch a stale
+       block.
 
 Lock limits
 -----------

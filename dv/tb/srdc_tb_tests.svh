@@ -1681,12 +1681,17 @@ task automatic test_obuf_hold();
   int dropped = 0;
   logic [31:0] ovf_cols;
   logic [31:0] overrun_segments;
+  int full_segments = 4;
+  int short_columns = 1;
+  void'($value$plusargs("full=%d", full_segments));
+  void'($value$plusargs("short=%d", short_columns));
   packet_check.check_latency = 0;
   checker_setup();
   if (freq_ppm == 0) plant.freq_offset = 0.001;
 
-  // One to four full segments, then a short one
-  for (int i = 0; i < ObufSectors; i++) lengths.push_back(1024 * (1 + i % 4) + 1 + 16 * (i / 4));
+  // One to full_segments full segments, then a short one
+  for (int i = 0; i < ObufSectors; i++)
+    lengths.push_back(1024 * (1 + i % full_segments) + short_columns + 16 * (i / 4));
   read = new_read(ModeDual, lengths);
   foreach (read.sectors[s]) read.sectors[s].numbered = 1;
   play_reads();
