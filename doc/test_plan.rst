@@ -370,7 +370,9 @@ cores without loading the machine past that count.
        high in a copy of the testbench), seed 73 still passes, so the
        stimulus fills the promised areas but no output buffer really
        overruns, and the test does not show that it would catch a stale
-       block.
+       block. Seeds 78, 79 and 80 fail on the bit-error limit alone. Each
+       has one clean sector of 1,025 to 1,088 columns with 14 to 23 errors,
+       spread over its first 800 columns, and the model matches every byte.
 
 Lock limits
 -----------
