@@ -511,9 +511,9 @@ def run_checks(test, binary, banks_info, args):
     try:
         with open(log, "w") as handle:
             result = subprocess.run([str(binary)] + plusargs, cwd=folder, stdout=handle,
-                                    stderr=subprocess.STDOUT, timeout=SIM_TIMEOUT)
+                                    stderr=subprocess.STDOUT, timeout=args.timeout)
     except subprocess.TimeoutExpired:
-        return False, f"simulation timed out after {SIM_TIMEOUT} s"
+        return False, f"simulation timed out after {args.timeout} s"
     text = log.read_text()
     summary = next((line for line in text.splitlines() if line.startswith("checker:")), "")
     # An RTL assertion reports with %Error and lets the simulation go on, so it fails the test here
@@ -562,11 +562,12 @@ def run_checks(test, binary, banks_info, args):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("tests", nargs="*", help="names to run (default: the whole list)")
+    parser.add_argument("tests", nargs="*", help="names, or name:seed, to run (default: the whole list)")
     parser.add_argument("--long", action="store_true", help="add the long runs")
     parser.add_argument("-j", "--jobs", type=int, default=2)
     parser.add_argument("--filelist", default="rtl/srdc.f")
     parser.add_argument("--no-model", action="store_true", help="stop after the simulation")
+    parser.add_argument("--timeout", type=int, default=SIM_TIMEOUT, help="seconds for each simulation")
     parser.add_argument("--build-dir", help="build and run folder (default build/tb, or build/coverage/top "
                         "with --coverage)")
     parser.add_argument("--coverage", action="store_true", help="build with line and cover-point coverage")
@@ -579,7 +580,7 @@ def main():
 
     tests = read_test_list(CASES / "tests.txt", args.long)
     if args.tests:
-        tests = [t for t in tests if t["name"] in args.tests]
+        tests = [t for t in tests if t["name"] in args.tests or f"{t['name']}:{t['seed']}" in args.tests]
     if not tests:
         print("no test selected")
         print("0 passed, 1 failed")

@@ -947,19 +947,35 @@ int eb_worst_fill;
 int eb_losses;
 localparam int EqFloodLength = 24;
 
+// A unit netlist in place of the equalizer's RTL has none of these probes, so a gate-level
+// build stops in the tests that use them
 task automatic watch_elastic_buffer();
+`ifdef SRDC_GATE_LEVEL
+  $fatal(1, "the elastic buffer probes are not in a gate-level build");
+`else
   forever begin
     @(posedge clk);
     if (rst_n && int'(dut.u_eq2d.u_elastic_buf.fill) > eb_worst_fill)
       eb_worst_fill = int'(dut.u_eq2d.u_elastic_buf.fill);
     if (rst_n && dut.u_eq2d.u_elastic_buf.lose) eb_losses++;
   end
+`endif
 endtask
 
 // Legal traffic cannot fill the buffer, so the second read stalls the equalizer from the
 // testbench: segment 1 of its first sector may not start for 400 clocks. That sector must
 // come out cut with OVERRUN and the sector after it bit-exact.
 localparam int EqStallClocks = 400;
+
+task automatic stall_equalizer();
+`ifdef SRDC_GATE_LEVEL
+  $fatal(1, "the equalizer stall is not in a gate-level build");
+`else
+  force dut.u_eq2d.u_ctrl.go = 1'b0;
+  repeat (EqStallClocks) @(posedge clk);
+  release dut.u_eq2d.u_ctrl.go;
+`endif
+endtask
 
 task automatic test_eq_overflow();
   read_plan flood_read;
@@ -995,9 +1011,7 @@ task automatic test_eq_overflow();
   $display("eq_overflow: worst fill %0d beats up to column 900 of the next sector, a bank change",
            eb_worst_fill);
   packet_check.check_latency = 0;
-  force dut.u_eq2d.u_ctrl.go = 1'b0;
-  repeat (EqStallClocks) @(posedge clk);
-  release dut.u_eq2d.u_ctrl.go;
+  stall_equalizer();
   drain();
 
   apb.read_ok(RegCntEbLost, value);
@@ -1233,9 +1247,7 @@ task automatic test_eq_cut_auto();
 
   wait_play_clock(cut.col_clock[CutStallColumn]);
   packet_check.check_latency = 0;
-  force dut.u_eq2d.u_ctrl.go = 1'b0;
-  repeat (EqStallClocks) @(posedge clk);
-  release dut.u_eq2d.u_ctrl.go;
+  stall_equalizer();
   drain();
   read_records();
 
