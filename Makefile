@@ -15,7 +15,7 @@ LINT_BUILDS := rtl/srdc.f:srdc_top rtl/srdc_engine.f:srdc_engine rtl/srdc_sova.f
 	rtl/srdc_eq2d.f:srdc_eq2d rtl/srdc_detector.f:srdc_detector rtl/srdc_frontend.f:srdc_frontend \
 	rtl/srdc_seqregs.f:srdc_sequencer rtl/srdc_seqregs.f:srdc_regs
 
-.PHONY: all lint test elab mutants formal coverage fxloss offset-study lms-study slip-study synth pnr \
+.PHONY: all lint test elab mutants formal coverage fxloss offset-study lms-study slip-study synth pnr gl \
 	test-model test-engine test-sova test-eq test-detector test-seqregs test-timing test-ingress test-counters \
 	test-offset test-top test-long clean
 
@@ -121,6 +121,15 @@ pnr:
 	  $(foreach block,$(PNR_BLOCKS),$(word 2,$(subst :, ,$(block))):$(word 3,$(subst :, ,$(block)))) \
 	  || status=1; \
 	exit $$status
+
+# Each unit's netlist from X in Icarus and in place of its RTL in one top-level test, outside
+# CI. GL_UNITS picks units by top name.
+GL_CORES ?= 2
+GL_UNITS ?=
+
+gl:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	$(PYTHON) dv/gl/run_gate_top.py -j $(TOP_JOBS) --cores $(GL_CORES) $(GL_UNITS)
 
 fxloss:
 	$(PYTHON) dv/model/srdc_float.py
