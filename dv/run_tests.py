@@ -122,7 +122,7 @@ def read_test_list(path, long_runs):
     return tests
 
 
-def build(filelist, jobs, coverage=False):
+def build(filelist, jobs, coverage=False, split=False):
     obj = BUILD / "obj"
     listed = ROOT / filelist
     if not listed.exists():
@@ -138,9 +138,20 @@ def build(filelist, jobs, coverage=False):
     if coverage:
         command[1:1] = COVERAGE_FLAGS
         command += COVERAGE_FILES
+    # A gate-level netlist needs a split build. The C++ is compiled after Verilator has exited, so
+    # that the two never hold their memory at once, and at -O1 from small functions in files of
+    # their own, because -Os on the netlist's evaluation code in one file takes longer than the
+    # tests.
+    verilate = [word for word in command if word != "--binary"] + [
+        "--cc", "--exe", "--main", "--output-split-cfuncs", "2000", "--output-groups", "0"]
+    compile_cpp = ["make", "-C", str(obj), "-f", "Vsrdc_tb_top.mk", "-j", str(jobs), "OPT_FAST=-O1", "OPT_SLOW=-O0"]
+    commands = [verilate, compile_cpp] if split else [command]
     log = BUILD / "build.log"
     with open(log, "w") as handle:
-        result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+        for step in commands:
+            result = subprocess.run(step, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+            if result.returncode != 0:
+                break
     if result.returncode != 0:
         print(f"testbench build failed, see {log.relative_to(ROOT)}")
         print("".join(log.read_text().splitlines(keepends=True)[-30:]))
@@ -571,6 +582,7 @@ def main():
     parser.add_argument("--build-dir", help="build and run folder (default build/tb, or build/coverage/top "
                         "with --coverage)")
     parser.add_argument("--coverage", action="store_true", help="build with line and cover-point coverage")
+    parser.add_argument("--split-build", action="store_true", help="compile the C++ after Verilator exits")
     args = parser.parse_args()
     global BUILD
     if args.build_dir:
@@ -587,7 +599,7 @@ def main():
         return 1
 
     BUILD.mkdir(parents=True, exist_ok=True)
-    binary = build(args.filelist, max(args.jobs, 2), args.coverage)
+    binary = build(args.filelist, max(args.jobs, 2), args.coverage, args.split_build)
     if binary is None:
         print(f"0 passed, {len(tests)} failed")
         return 1

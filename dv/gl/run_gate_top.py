@@ -47,13 +47,12 @@ UNIT_TEST = {"srdc_sector_counters": "slip:27", "srdc_eq_lms": "lms:25"}
 UNIT_PARAMETERS = {"srdc_engine_inbuf": {"HdrDepth": 4, "LoadW": 16}}
 
 # Units that share one build of the top, each build with the tests of its units. One top build
-# takes several minutes, so the small units go in together. The counters run under the RTL
+# takes ten minutes or more, so units go in together up to about the engine's size. The counters run under the RTL
 # sequencer, because the sequencer's netlist holds its own copy of them.
 BUILDS = [
     ["srdc_reassembly", "srdc_out_fifo", "srdc_sector_counters", "srdc_eq_ctrl", "srdc_eq_bank", "srdc_ingress",
      "srdc_engine_inbuf", "srdc_elastic_buf", "srdc_sova", "srdc_offset_est", "srdc_regs", "srdc_eq_lms"],
-    ["srdc_sequencer", "srdc_timing"],
-    ["srdc_eq_fir"],
+    ["srdc_sequencer", "srdc_timing", "srdc_eq_fir"],
     ["srdc_engine"],
 ]
 
@@ -100,6 +99,8 @@ def flatten(top, netlist, folder):
     if not libraries:
         return None, "no ASAP7 Liberty files"
     flat = folder / f"{top}_gates.v"
+    if flat.exists() and flat.stat().st_mtime > max(netlist.stat().st_mtime, pathlib.Path(__file__).stat().st_mtime):
+        return flat, ""
     script = [f"read_liberty -ignore_miss_func {path}" for path in libraries]
     script += [f"read_liberty -lib {path}" for path in macros]
     # The flow keeps each large submodule as its own module, which flatten would otherwise leave.
@@ -183,7 +184,7 @@ def top_tests(flats, tests, folder, jobs):
     if filelist is None:
         return {test: (False, problem) for test in tests}
     command = [sys.executable, str(ROOT / "dv" / "run_tests.py"), *tests, "--filelist", str(filelist),
-               "--build-dir", str(folder / "top"), "-j", str(jobs), "--timeout", str(SIM_TIMEOUT)]
+               "--build-dir", str(folder / "top"), "-j", str(jobs), "--timeout", str(SIM_TIMEOUT), "--split-build"]
     log = folder / "top.log"
     code, peak, seconds = run_watched(command, log, MEMORY_LIMIT)
     memory = f"peak {peak / 2**30:.1f} GB"
