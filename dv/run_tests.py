@@ -141,9 +141,9 @@ def build(filelist, jobs, coverage=False, split=False):
     # A gate-level netlist needs a split build. The C++ is compiled after Verilator has exited, so
     # that the two never hold their memory at once, and at -O1 from small functions in files of
     # their own, because -Os on the netlist's evaluation code in one file takes longer than the
-    # tests.
+    # tests. The DFG optimizer is left out to save memory.
     verilate = [word for word in command if word != "--binary"] + [
-        "--cc", "--exe", "--main", "--output-split-cfuncs", "2000", "--output-groups", "0"]
+        "--cc", "--exe", "--main", "--output-split-cfuncs", "2000", "--output-groups", "0", "-fno-dfg"]
     compile_cpp = ["make", "-C", str(obj), "-f", "Vsrdc_tb_top.mk", "-j", str(jobs), "OPT_FAST=-O1", "OPT_SLOW=-O0"]
     commands = [verilate, compile_cpp] if split else [command]
     log = BUILD / "build.log"

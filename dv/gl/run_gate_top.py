@@ -47,12 +47,13 @@ UNIT_TEST = {"srdc_sector_counters": "slip:27", "srdc_eq_lms": "lms:25"}
 UNIT_PARAMETERS = {"srdc_engine_inbuf": {"HdrDepth": 4, "LoadW": 16}}
 
 # Units that share one build of the top, each build with the tests of its units. One top build
-# takes ten minutes or more, so units go in together up to about the engine's size. The counters run under the RTL
+# takes ten minutes or more, so the small units go in together. The counters run under the RTL
 # sequencer, because the sequencer's netlist holds its own copy of them.
 BUILDS = [
     ["srdc_reassembly", "srdc_out_fifo", "srdc_sector_counters", "srdc_eq_ctrl", "srdc_eq_bank", "srdc_ingress",
      "srdc_engine_inbuf", "srdc_elastic_buf", "srdc_sova", "srdc_offset_est", "srdc_regs", "srdc_eq_lms"],
-    ["srdc_sequencer", "srdc_timing", "srdc_eq_fir"],
+    ["srdc_sequencer", "srdc_timing"],
+    ["srdc_eq_fir"],
     ["srdc_engine"],
 ]
 
@@ -114,17 +115,19 @@ def flatten(top, netlist, folder):
     if result.returncode != 0 or not flat.exists():
         return None, f"flattening failed, see {log.relative_to(ROOT)}"
 
-    parameters = UNIT_PARAMETERS.get(top)
+    # Verilator would inline each of the four engines, four times the memory of one
+    text = flat.read_text()
+    header = re.search(rf"^module {re.escape(top)}\(.*?\);\n", text, re.MULTILINE | re.DOTALL)
+    if not header:
+        return None, f"no module {top} in {flat.relative_to(ROOT)}"
+    declared = "  /*verilator no_inline_module*/\n"
+    parameters = UNIT_PARAMETERS.get(top, {})
     if parameters:
-        text = flat.read_text()
-        header = re.search(rf"^module {re.escape(top)}\(.*?\);\n", text, re.MULTILINE | re.DOTALL)
-        if not header:
-            return None, f"no module {top} in {flat.relative_to(ROOT)}"
-        declared = "".join(f"  parameter int unsigned {name} = {value};\n" for name, value in parameters.items())
+        declared += "".join(f"  parameter int unsigned {name} = {value};\n" for name, value in parameters.items())
         differs = " || ".join(f"{name} != {value}" for name, value in parameters.items())
         declared += (f"  initial if ({differs}) $fatal(1, \"{top} netlist was synthesized for "
                      f"{', '.join(f'{name} {value}' for name, value in parameters.items())}\");\n")
-        flat.write_text(text[:header.end()] + declared + text[header.end():])
+    flat.write_text(text[:header.end()] + declared + text[header.end():])
     return flat, ""
 
 

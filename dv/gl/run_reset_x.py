@@ -84,9 +84,12 @@ BLOCKS = {
         "control": ["wr_overrun_o", "hdr_full_o", "load_o", "col_valid_o"],
         "qualified": {"col_valid_o": ["col_sos_o", "col_eos_o", "hdr_o"]},
     },
+    # An idle engine sends a pad step on every clock, and the header it holds is loaded by the
+    # first step of a segment, so only a first step qualifies the header
     "srdc_engine": {
         "control": ["col_ready_o", "stp_valid_o"],
-        "qualified": {"stp_valid_o": ["stp_pad_o", "stp_erase_o", "stp_first_o", "stp_hdr_o", "stp_last_o"]},
+        "qualified": {"stp_valid_o": ["stp_pad_o", "stp_erase_o", "stp_first_o", "stp_last_o"],
+                      "stp_first_o": ["stp_hdr_o"]},
     },
     "srdc_sova": {
         "control": ["ob_blk_done_o", "overrun_o"],
