@@ -868,3 +868,175 @@ utilization). Its worst setup path runs from ``read_gate_i`` straight to
 overflow, and with its parasitics the flow finds 18.2 ps of setup slack at the
 slow corner and no hold violation. The estimator, registers and LMS (33,000,
 40,900 and about 43,000 cells after synthesis) have not been laid out yet.
+
+Gate-level checks
+-----------------
+
+The synthesized netlist must pass one top-level test and, started from X in
+Icarus, leave reset with every control output known. The whole netlist
+(1.24 M cells) is far too slow for either, so ``make gl``
+(``dv/gl/run_gate_top.py``) checks it unit by unit. Each unit is synthesized
+alone with the flow's synthesis step from ``syn/config.mk``, as ``make synth
+SRDC_FILELIST=<list> SRDC_TOP=<unit>`` runs it, into ``build/gl/synth``. The
+units are the modules that the file lists and the layout treat as units. Timing
+recovery is taken whole (``srdc_timing`` with its NCO, interpolators, loop,
+sync search and column assembly), and the sector counters are checked alone
+as well as inside the sequencer.
+
+For the reset check, ``dv/gl/run_reset_x.py`` puts the unit's netlist in a
+small testbench with the ASAP7 RVT cell models and ``empty.v`` of the platform
+and the macro models of ``syn/``. It holds every input at zero, asserts reset
+for four clocks and runs 200 clocks after it, with every flop starting at X.
+The check fails if a control output (the valid, ready, busy and flag outputs
+listed per unit in the script) is X in reset or after it, or if a data output
+is X while the output that qualifies it is high. The LMS has no control
+output, so the script reads its valid registers at their flops instead. An
+idle engine sends a pad step on every clock, and its header register is only
+loaded by the first step of a segment, so only ``stp_first_o`` qualifies
+``stp_hdr_o``.
+
+For the top-level test, Yosys reads the cell functions from the ASAP7 Liberty
+files, flattens the unit's netlist into gates and writes it for Verilator,
+with the RAM macros left as instances of the models in ``syn/``. It also drops
+the nets that only alias a cell pin and the unused internal states of the cell
+models, which takes two thirds of the statements out. The runner then builds
+the top-level testbench with the unit's RTL file replaced by that netlist
+(``dv/run_tests.py --filelist``) and runs the unit's test, which is compared
+with the model exactly as the RTL run is. Every instance is replaced, so all
+four engines, SOVAs and input buffers and both ingress units run as netlists.
+Two probes of the testbench reach into the elastic buffer and the equalizer
+control, so a gate-level build (``SRDC_GATE_LEVEL``) leaves them out, and
+``eq_overflow`` and ``eq_cut_auto``, which need them, stop there.
+
+A build of the top with a netlist in it takes ten minutes or more, so units
+share builds. The twelve smaller units go into one build, the sequencer and
+timing recovery into a second, and the FIR and the engine build alone. A test
+in a shared build runs with every netlist of the build in place, so a pass
+holds for each of them, but a failure would have to be narrowed down with
+``make gl GL_UNITS=<unit>``. Smoke seed 1 exercises every unit except two.
+The LMS adapts only in ``lms``, so it runs seed 25 of that test. The sector
+counters are only read out by tests that pop status records, so they run
+``slip`` seed 27, under the RTL sequencer because the sequencer's netlist
+holds its own copy of them. The C++ of a
+gate-level build is compiled after Verilator has exited, at ``-O1`` and
+without Verilator's DFG optimizer (``run_tests.py --split-build``), and the
+runner stops a build whose processes together pass 6 GB.
+
+The table gives the results of ``make gl``. Cells are those of the synthesis
+report, macros included. Every test that ran matched the model bit for bit.
+The simulation times are those of the test alone. Most of a build's time goes
+into compiling the testbench, which takes about ten minutes on its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Reset from X
+     - Top-level test (seed)
+     - Result
+     - Simulation
+   * - ``srdc_reassembly``
+     - 1,199
+     - Passed
+     - ``smoke`` (1)
+     - Bit-exact
+     - 2 s
+   * - ``srdc_eq_ctrl``
+     - 2,281
+     - Passed
+     - ``smoke`` (1)
+     - Bit-exact
+     - 2 s
+   * - ``srdc_out_fifo``
+     - 2,624
+     - Passed
+     - ``smoke`` (1)
+     - Bit-exact
+     - 2 s
+   * - ``srdc_eq_bank``
+     - 4,095
+     - Passed
+     - ``smoke`` (1)
+     - Bit-exact
+     - 2 s
+   * - ``srdc_engine_inbuf``
+     - 5,082
+     - Passed
+     - ``smoke`` (1)
+     - Bit-exact
+     - 2 s
+   * - ``srdc_ingress``
+     - 8,300
+     - Passed
+     - ``smoke`` (1)
+     - Bit-exact
+     - 2 s
+   * - ``srdc_sector_counters``
+     - 8,360
+     - Passed
+     - ``slip`` (27)
+     - Bit-exact
+     - 5 s
+   * - ``srdc_elastic_buf``
+     - 12,408
+     - Passed
+     - ``smoke`` (1)
+     - Bit-exact
+     - 2 s
+   * - ``srdc_sova``
+     - 15,622
+     - Passed
+     - ``smoke`` (1)
+     - Bit-exact
+     - 2 s
+   * - ``srdc_sequencer``
+     - 26,335
+     - Passed
+     - ``smoke`` (1)
+     - Bit-exact
+     - 1 s
+   * - ``srdc_offset_est``
+     - 33,164
+     - Passed
+     - ``smoke`` (1)
+     - Bit-exact
+     - 2 s
+   * - ``srdc_regs``
+     - 40,853
+     - Passed
+     - ``smoke`` (1)
+     - Bit-exact
+     - 2 s
+   * - ``srdc_eq_lms``
+     - 42,998
+     - Passed
+     - ``lms`` (25)
+     - Bit-exact
+     - 7 s
+   * - ``srdc_timing``
+     - 82,291
+     - Passed
+     - ``smoke`` (1)
+     - Bit-exact
+     - 1 s
+   * - ``srdc_eq_fir``
+     - 138,862
+     - Passed
+     - ``smoke`` (1)
+     - Not run
+     - 
+   * - ``srdc_engine``
+     - 186,406
+     - Passed
+     - ``smoke`` (1)
+     - Bit-exact
+     - 5 s
+
+The twelve smaller units built and ran their three tests in 18 minutes with
+a peak of 3.8 GB. That build still had the DFG optimizer and compiled its C++
+in two large files. The sequencer with timing recovery took 13 minutes and
+2.8 GB, and the engine 21 minutes and 5.2 GB. Verilator itself holds most of
+a peak, about 5.1 GB for the engine. With the DFG optimizer in, the engine's
+build passed 6 GB and was stopped, with and without inlining. The FIR has not
+yet run its top-level test.

@@ -34,9 +34,13 @@ Features not built or incomplete
        have not been laid out. An engine (186,400 cells, ACS 106,600, whose
        loop closes in one clock so it cannot be split along a pipeline
        register), the equalizer FIR (138,900) and the front end (75,600) are
-       past the 60,000 cells that route in 24 GB and have no layout. Only the
-       SOVA, ingress and output FIFO netlists have been started from X in
-       Icarus, and no netlist has run a top-level test.
+       past the 60,000 cells that route in 24 GB and have no layout. Every
+       unit's synthesized netlist leaves reset with its control outputs
+       known when started from X in Icarus. Every unit but the equalizer
+       FIR has passed its top-level test bit-exact with the model, with its
+       netlist in place of its RTL inside the RTL top (``make gl``). The
+       whole netlist has not been simulated, and no routed netlist has run
+       a top-level test.
 
 Targets missed or not measured
 ------------------------------
