@@ -17,7 +17,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 BUILD = ROOT / "build" / "gl"
 SYNTH = BUILD / "synth"
 
-# Each unit with its file list, smallest first
+# Each unit with its file list
 UNITS = {
     "srdc_reassembly": "srdc_detector.f",
     "srdc_out_fifo": "srdc_detector.f",
@@ -73,7 +73,7 @@ def synthesize(top, filelist, cores):
     command = ["make", "-C", str(SYNTH), "-f", os.path.join(flow, "Makefile"),
                f"DESIGN_CONFIG={ROOT / 'syn' / 'config.mk'}", f"NUM_CORES={cores}",
                f"SRDC_FILELIST={filelist}", f"SRDC_TOP={top}", "synth"]
-    env = dict(os.environ, TERM="xterm", TMPDIR="/tmp")
+    env = dict(os.environ, TERM="xterm")
     with open(log, "w") as handle:
         result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, env=env)
     netlist = SYNTH / "results" / "asap7" / top / "base" / "1_2_yosys.v"
@@ -106,7 +106,7 @@ def flatten(top, netlist, folder):
     script += [f"read_liberty -lib {path}" for path in macros]
     # The flow keeps each large submodule as its own module, which flatten would otherwise leave.
     # Dropping the nets that only alias a cell pin, and the cells' unused internal states, takes
-    # two thirds of the statements out and keeps the Verilator build of the engine near 6 GB.
+    # two thirds of the statements out of what Verilator has to hold.
     script += [f"read_verilog {netlist}", f"hierarchy -top {top}", "setattr -mod -unset keep_hierarchy",
                "flatten", "opt_clean -purge", f"write_verilog -noattr {flat}"]
     log = folder / "flatten.log"
@@ -115,7 +115,8 @@ def flatten(top, netlist, folder):
     if result.returncode != 0 or not flat.exists():
         return None, f"flattening failed, see {log.relative_to(ROOT)}"
 
-    # Verilator would inline each of the four engines, four times the memory of one
+    # A unit with several instances, such as the engine, stays one module in Verilator rather than
+    # a copy inlined per instance
     text = flat.read_text()
     header = re.search(rf"^module {re.escape(top)}\(.*?\);\n", text, re.MULTILINE | re.DOTALL)
     if not header:
