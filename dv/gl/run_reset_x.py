@@ -137,7 +137,7 @@ def register_pins(netlist, top, names):
             raise ValueError(f"{top} has no flop of {name}")
         for cell, instance in found:
             pin = "QN" if "HQN" in cell else "Q"
-            pins.append((f"{name}", f"u_dut.{instance} .{pin}"))
+            pins.append((name, f"u_dut.{instance} .{pin}"))
     return pins
 
 
