@@ -1024,8 +1024,8 @@ into compiling the testbench, which takes about ten minutes on its own.
      - 138,862
      - Passed
      - ``smoke`` (1)
-     - Not run
-     - 
+     - Bit-exact
+     - 3 s
    * - ``srdc_engine``
      - 186,406
      - Passed
@@ -1036,7 +1036,7 @@ into compiling the testbench, which takes about ten minutes on its own.
 The twelve smaller units built and ran their three tests in 18 minutes with
 a peak of 3.8 GB. That build still had the DFG optimizer and compiled its C++
 in two large files. The sequencer with timing recovery took 13 minutes and
-2.8 GB, and the engine 21 minutes and 5.2 GB. Verilator itself holds most of
-a peak, about 5.1 GB for the engine. With the DFG optimizer in, the engine's
-build passed 6 GB and was stopped, with and without inlining. The FIR has not
-yet run its top-level test.
+2.8 GB, the FIR 13 minutes and 2.8 GB, and the engine 21 minutes and 5.2 GB.
+Verilator itself holds most of a peak, about 5.1 GB for the engine. With the
+DFG optimizer in, the engine's build passed 6 GB and was stopped, with and
+without inlining.

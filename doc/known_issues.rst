@@ -36,11 +36,10 @@ Features not built or incomplete
        register), the equalizer FIR (138,900) and the front end (75,600) are
        past the 60,000 cells that route in 24 GB and have no layout. Every
        unit's synthesized netlist leaves reset with its control outputs
-       known when started from X in Icarus. Every unit but the equalizer
-       FIR has passed its top-level test bit-exact with the model, with its
-       netlist in place of its RTL inside the RTL top (``make gl``). The
-       whole netlist has not been simulated, and no routed netlist has run
-       a top-level test.
+       known when started from X in Icarus, and passes its top-level test
+       bit-exact with the model with its netlist in place of its RTL inside
+       the RTL top (``make gl``). The whole netlist has not been simulated,
+       and no routed netlist has run a top-level test.
 
 Targets missed or not measured
 ------------------------------
