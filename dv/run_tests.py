@@ -122,7 +122,7 @@ def read_test_list(path, long_runs):
     return tests
 
 
-def build(filelist, jobs, coverage=False):
+def build(filelist, jobs, coverage=False, split=False):
     obj = BUILD / "obj"
     listed = ROOT / filelist
     if not listed.exists():
@@ -138,9 +138,20 @@ def build(filelist, jobs, coverage=False):
     if coverage:
         command[1:1] = COVERAGE_FLAGS
         command += COVERAGE_FILES
+    # A gate-level netlist needs a split build. The C++ is compiled after Verilator has exited, so
+    # that the two never hold their memory at once, and at -O1 from small functions in files of
+    # their own, because -Os on the netlist's evaluation code in one file takes longer than the
+    # tests. The DFG optimizer is left out to save memory.
+    verilate = [word for word in command if word != "--binary"] + [
+        "--cc", "--exe", "--main", "--output-split-cfuncs", "2000", "--output-groups", "0", "-fno-dfg"]
+    compile_cpp = ["make", "-C", str(obj), "-f", "Vsrdc_tb_top.mk", "-j", str(jobs), "OPT_FAST=-O1", "OPT_SLOW=-O0"]
+    commands = [verilate, compile_cpp] if split else [command]
     log = BUILD / "build.log"
     with open(log, "w") as handle:
-        result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+        for step in commands:
+            result = subprocess.run(step, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+            if result.returncode != 0:
+                break
     if result.returncode != 0:
         print(f"testbench build failed, see {log.relative_to(ROOT)}")
         print("".join(log.read_text().splitlines(keepends=True)[-30:]))
@@ -511,9 +522,9 @@ def run_checks(test, binary, banks_info, args):
     try:
         with open(log, "w") as handle:
             result = subprocess.run([str(binary)] + plusargs, cwd=folder, stdout=handle,
-                                    stderr=subprocess.STDOUT, timeout=SIM_TIMEOUT)
+                                    stderr=subprocess.STDOUT, timeout=args.timeout)
     except subprocess.TimeoutExpired:
-        return False, f"simulation timed out after {SIM_TIMEOUT} s"
+        return False, f"simulation timed out after {args.timeout} s"
     text = log.read_text()
     summary = next((line for line in text.splitlines() if line.startswith("checker:")), "")
     # An RTL assertion reports with %Error and lets the simulation go on, so it fails the test here
@@ -562,14 +573,16 @@ def run_checks(test, binary, banks_info, args):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("tests", nargs="*", help="names to run (default: the whole list)")
+    parser.add_argument("tests", nargs="*", help="names, or name:seed, to run (default: the whole list)")
     parser.add_argument("--long", action="store_true", help="add the long runs")
     parser.add_argument("-j", "--jobs", type=int, default=2)
     parser.add_argument("--filelist", default="rtl/srdc.f")
     parser.add_argument("--no-model", action="store_true", help="stop after the simulation")
+    parser.add_argument("--timeout", type=int, default=SIM_TIMEOUT, help="seconds for each simulation")
     parser.add_argument("--build-dir", help="build and run folder (default build/tb, or build/coverage/top "
                         "with --coverage)")
     parser.add_argument("--coverage", action="store_true", help="build with line and cover-point coverage")
+    parser.add_argument("--split-build", action="store_true", help="compile the C++ after Verilator exits")
     args = parser.parse_args()
     global BUILD
     if args.build_dir:
@@ -579,14 +592,14 @@ def main():
 
     tests = read_test_list(CASES / "tests.txt", args.long)
     if args.tests:
-        tests = [t for t in tests if t["name"] in args.tests]
+        tests = [t for t in tests if t["name"] in args.tests or f"{t['name']}:{t['seed']}" in args.tests]
     if not tests:
         print("no test selected")
         print("0 passed, 1 failed")
         return 1
 
     BUILD.mkdir(parents=True, exist_ok=True)
-    binary = build(args.filelist, max(args.jobs, 2), args.coverage)
+    binary = build(args.filelist, max(args.jobs, 2), args.coverage, args.split_build)
     if binary is None:
         print(f"0 passed, {len(tests)} failed")
         return 1
