@@ -6,6 +6,7 @@ import pathlib
 import sys
 
 import numpy as np
+import scipy.signal
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
@@ -37,6 +38,13 @@ BESSEL_POLES = {
 }
 PULSE_STEP = 0.05
 PULSE_FLOOR = 1e-4
+
+# Where the plant's white noise enters: at the converter behind the filter,
+# or at the reader and preamplifier ahead of it. Reader noise is drawn on a
+# grid NOISE_OVERSAMPLE times finer than the samples it ends up in and has
+# the power of 10^(-SNR/10) in the band up to half the column rate.
+NOISE_AT = "converter"
+NOISE_OVERSAMPLE = 8
 
 MODE_CONV = 0
 MODE_SRTR = 1
@@ -133,6 +141,21 @@ def media(columns, mode, rng, data=None):
         "dx": FLUCTUATION * BIT_PITCH * rng.standard_normal((count, columns)),
         "dy": FLUCTUATION * TRACK_PITCH * rng.standard_normal((count, columns)),
     }
+
+
+def set_noise(place):
+    global NOISE_AT
+    NOISE_AT = place
+
+
+def plant_noise(count, pitch, rate, sigma, rng):
+    """Noise of count samples pitch nm apart at rate G columns/s."""
+    if NOISE_AT == "converter":
+        return sigma * rng.standard_normal(count)
+    step = pitch / NOISE_OVERSAMPLE
+    h, _ = aaf_response(rate, step)
+    white = sigma * np.sqrt(BIT_PITCH / step) * rng.standard_normal(count * NOISE_OVERSAMPLE + len(h) - 1)
+    return scipy.signal.fftconvolve(white, h, mode="valid")[::NOISE_OVERSAMPLE][:count]
 
 
 def readback(islands, mode, reader_y, phase):
@@ -243,7 +266,7 @@ def afe_sector(islands, mode, adc_per_column, freq_offset, offset_nm, snr_db, rn
     out = np.zeros((2, count))
     for reader, y in enumerate(heads):
         signal = readback_at(islands, mode, y, positions) if y is not None else np.zeros(count)
-        out[reader] = signal + sigma * rng.standard_normal(count)
+        out[reader] = signal + plant_noise(count, pitch, column_rate(mode), sigma, rng)
     adc = np.clip(np.round(out * ADC_GAIN), *ADC_RANGE).astype(np.int64)
     return adc.reshape(2, -1, 4)
 
@@ -783,8 +806,8 @@ def snr_at(snrs, bers, level):
 
 
 def loss_curve(name, snrs, point, targets):
-    """BER table of the two sides and the SNR gap at each target BER, None
-    where a curve does not cross it."""
+    """BER table of the two sides and their SNRs at each target BER as
+    (fixed, float), None where a curve does not cross it."""
     print(f"{name}")
     print("  snr_db  fixed_ber  float_ber  bits")
     fixed_ber = []
@@ -794,17 +817,17 @@ def loss_curve(name, snrs, point, targets):
         fixed_ber.append(fixed / bits)
         real_ber.append(real / bits)
         print(f"  {snr:6.2f}  {fixed_ber[-1]:.3e}  {real_ber[-1]:.3e}  {bits}", flush=True)
-    losses = []
+    crossings = []
     for target in targets:
         fixed_snr = snr_at(snrs, fixed_ber, target)
         real_snr = snr_at(snrs, real_ber, target)
         if fixed_snr is None or real_snr is None:
             print(f"  BER {target:g} is not crossed inside the SNR range")
-            losses.append(None)
+            crossings.append(None)
             continue
-        losses.append(fixed_snr - real_snr)
-        print(f"  SNR at BER {target:g}: fixed {fixed_snr:.2f} dB, float {real_snr:.2f} dB, loss {losses[-1]:.2f} dB")
-    return losses
+        crossings.append((fixed_snr, real_snr))
+        print(f"  SNR at BER {target:g}: fixed {fixed_snr:.2f} dB, float {real_snr:.2f} dB, loss {fixed_snr - real_snr:.2f} dB")
+    return crossings
 
 
 def chain_sector_errors(job):
@@ -823,12 +846,13 @@ def chain_sector_errors(job):
     return counts[0], counts[1], int(np.sum(~results[0][1])) * len(data)
 
 
-def chain_point(mode, snr, columns, sectors, tables, bank, freq_offset, fixed_side, float_side, jobs=1):
-    """Errors of two stage mixes on the same ADC samples, summed over sectors."""
+def chain_point(mode, snr, columns, sectors, tables, bank, freq_offset, fixed_side, float_side, jobs=1, first=0):
+    """Errors of two stage mixes on the same ADC samples, summed over
+    sectors first .. first + sectors - 1."""
     work = [(mode, snr, columns, sector, tables, bank, freq_offset, tuple(fixed_side), tuple(float_side))
-            for sector in range(sectors)]
+            for sector in range(first, first + sectors)]
     if jobs > 1:
-        with concurrent.futures.ProcessPoolExecutor(max_workers=jobs) as pool:
+        with concurrent.futures.ProcessPoolExecutor(max_workers=jobs, initializer=set_noise, initargs=(NOISE_AT,)) as pool:
             results = list(pool.map(chain_sector_errors, work))
     else:
         results = [chain_sector_errors(job) for job in work]
@@ -975,12 +999,14 @@ def synchronous_sector(job):
 
 def pooled(function, work, jobs):
     if jobs > 1:
-        with concurrent.futures.ProcessPoolExecutor(max_workers=jobs) as pool:
+        with concurrent.futures.ProcessPoolExecutor(max_workers=jobs, initializer=set_noise, initargs=(NOISE_AT,)) as pool:
             return list(pool.map(function, work))
     return [function(job) for job in work]
 
 
 def main(argv=None):
+    global NOISE_AT
+
     # design_tables imports this module, so it is loaded here
     import design_tables
 
@@ -990,7 +1016,12 @@ def main(argv=None):
     parser.add_argument("--chain-snr", type=float, nargs="+", default=CHAIN_SNR)
     parser.add_argument("--columns", type=int, default=16384)
     parser.add_argument("--sectors", type=int, default=8)
-    parser.add_argument("--chain-sectors", type=int, default=4)
+    parser.add_argument("--chain-sectors", type=int, default=16, help="sectors per point in each draw")
+    parser.add_argument("--draws", type=int, default=2, help="disjoint draws of sectors for the judged mode")
+    parser.add_argument("--spread", type=float, default=0.1,
+                        help="largest spread in dB of the draws' fixed-point SNRs at the target BER")
+    parser.add_argument("--noise", choices=["converter", "reader"], default=NOISE_AT,
+                        help="where the plant's noise enters, behind or ahead of the filter")
     parser.add_argument("--curve-modes", type=int, nargs="*", default=[MODE_CONV, MODE_SRTR],
                         help="further modes whose whole-chain curves are printed but not judged")
     parser.add_argument("--curve-sectors", type=int, default=2)
@@ -1006,6 +1037,7 @@ def main(argv=None):
     parser.add_argument("--chain-only", action="store_true", help="leave out the column-synchronous row")
     parser.add_argument("--modes", type=int, nargs="+", default=[MODE_CONV, MODE_SRTR, MODE_DUAL])
     args = parser.parse_args(argv)
+    NOISE_AT = args.noise
     tables = design_tables.load()
     if args.clean:
         return clean_rates(args, tables)
@@ -1023,9 +1055,10 @@ def main(argv=None):
         parser.error(f"stages are {', '.join(CHAIN_STAGES)}")
     fixed_side = [s for s in CHAIN_STAGES if s not in swapped]
 
-    def chain(mode, sectors):
+    def chain(mode, sectors, first=0):
         def point(snr):
-            return chain_point(mode, snr, args.columns, sectors, tables, args.bank, args.freq[0], fixed_side, (), args.jobs)
+            return chain_point(mode, snr, args.columns, sectors, tables, args.bank, args.freq[0], fixed_side, (), args.jobs,
+                               first)
         return point
 
     if not swapped and not args.chain_only:
@@ -1033,22 +1066,44 @@ def main(argv=None):
         print(f"dual-reader without noise: {exact} errors in {bits} bits at the column centres, "
               f"{interpolated} after the Farrow interpolator from 1.2 samples per column")
 
-    losses = []
+    crossings = []
     if not swapped and not args.chain_only:
-        losses += loss_curve("column-synchronous samples, equalizer and detector", args.snr, synchronous, [args.target])
+        crossings += loss_curve("column-synchronous samples, equalizer and detector", args.snr, synchronous, [args.target])
     label = "whole chain from ADC samples" + (f", float {', '.join(swapped)} on the fixed side" if swapped else "")
+    if args.noise != "converter":
+        label += f", noise at the {args.noise}"
     names = {MODE_CONV: "conventional", MODE_SRTR: "SRTR", MODE_DUAL: "dual-reader"}
-    losses += loss_curve(f"{names[args.mode]} {label}, {args.freq[0]:+.1%} frequency offset", args.chain_snr,
-                         chain(args.mode, args.chain_sectors), [args.target])
+
+    # Each draw has its own sectors, so a figure that moves between draws is sampling noise
+    draws = []
+    for draw in range(args.draws):
+        first = draw * args.chain_sectors
+        title = (f"{names[args.mode]} {label}, {args.freq[0]:+.1%} frequency offset, "
+                 f"draw {draw + 1} (sectors {first} to {first + args.chain_sectors - 1})")
+        draws += loss_curve(title, args.chain_snr, chain(args.mode, args.chain_sectors, first), [args.target])
+    crossings += draws
+    spread = None
+    if all(draws):
+        spread = max(d[0] for d in draws) - min(d[0] for d in draws)
+        print(f"fixed-point SNR at BER {args.target:g} over {len(draws)} draws: "
+              f"{', '.join(f'{d[0]:.2f}' for d in draws)} dB, spread {spread:.2f} dB (limit {args.spread:g} dB)")
 
     # The other modes' curves are for the design notes and do not decide the exit code
     for mode in args.curve_modes if not swapped else []:
         if mode != args.mode:
             loss_curve(f"{names[mode]} {label}, {args.freq[0]:+.1%} frequency offset, not judged",
                        args.chain_snr, chain(mode, args.curve_sectors), [args.target])
-    if any(loss is None for loss in losses):
+    if any(c is None for c in crossings):
+        print("FAIL: a curve does not cross the target BER")
         return 1
-    return 0 if max(losses) <= 0.3 else 1
+    losses = [fixed - real for fixed, real in crossings]
+    failed = []
+    if max(losses) > 0.3:
+        failed.append(f"loss {max(losses):.2f} dB over 0.3 dB")
+    if len(draws) > 1 and spread > args.spread:
+        failed.append(f"draws {spread:.2f} dB apart")
+    print(f"FAIL: {', '.join(failed)}" if failed else "PASS")
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":
