@@ -2,11 +2,13 @@
 """Sources of the dual-reader whole-chain error floor, and the design of the Farrow rows."""
 
 import argparse
+import concurrent.futures
 import contextlib
 import pathlib
 import sys
 
 import numpy as np
+import scipy.signal
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
@@ -164,7 +166,8 @@ def lanes(case, snr, columns, rng, offset_nm=0.0):
     centres = (plant.PREAMBLE_LEN + 16 + np.arange(-model.EQ_HIST, columns)) * plant.BIT_PITCH
     if case["lanes"] == "plant":
         sigma = 10 ** (-snr / 20)
-        x = [plant.readback_at(islands, MODE, head, centres) + sigma * rng.standard_normal(len(centres)) for head in heads]
+        noise = [plant.plant_noise(len(centres), plant.BIT_PITCH, plant.column_rate(MODE), sigma, rng) for _ in heads]
+        x = [plant.readback_at(islands, MODE, head, centres) + n for head, n in zip(heads, noise)]
         x = np.clip(np.round(np.array(x) * plant.ADC_GAIN), *plant.ADC_RANGE)
         erase = (x[0] <= -128) | (x[0] >= 127) | (x[1] <= -128) | (x[1] >= 127)
         return x[0], x[1], erase, data
@@ -240,55 +243,126 @@ def cases(ls12):
     return steps
 
 
-def butterworth_poles():
-    omega = 2 * np.pi * plant.AAF_CUTOFF_GHZ
-    return omega * np.exp(1j * (np.pi / 2 + np.pi * (2 * np.arange(plant.AAF_ORDER) + 1) / (2 * plant.AAF_ORDER)))
+FILTERS = ["none", "butterworth:5:1.2", "butterworth:5:1.4", "bessel:5:0.9", "bessel:5:1.2", "bessel:5:1.6",
+           "bessel:5:2.0"]
 
 
-FILTERS = [("none", None, 0), ("butterworth", 1.2, 5), ("butterworth", 1.4, 5), ("bessel", 0.9, 5),
-           ("bessel", 1.2, 5), ("bessel", 1.6, 5), ("bessel", 2.0, 5)]
+def analog_poles(kind, order):
+    """Low-pass poles with the -3 dB point at 1 rad/s."""
+    if kind == "bessel":
+        return scipy.signal.bessel(order, 1, analog=True, norm="mag", output="zpk")[1]
+    if kind == "butterworth":
+        return scipy.signal.butter(order, 1, analog=True, output="zpk")[1]
+    raise ValueError(f"unknown filter {kind}")
+
+
+def use_plant(spec, noise):
+    """Filter (kind:order:cutoff GHz, or none) and noise place for the rest
+    of the process."""
+    plant.NOISE_AT = noise
+    plant._PULSES.clear()
+    if spec != "none":
+        kind, order, cutoff = spec.split(":")
+        poles = 2 * np.pi * float(cutoff) * analog_poles(kind, int(order))
+        plant.aaf_poles = lambda: poles
+
+
+def noise_gain():
+    """Noise at the converter per unit of noise in the column-rate band."""
+    if plant.NOISE_AT == "converter":
+        return 1.0
+    step = plant.BIT_PITCH / SAMPLES_PER_COLUMN / plant.NOISE_OVERSAMPLE
+    h, _ = plant.aaf_response(plant.column_rate(MODE), step)
+    return float(np.sqrt(plant.BIT_PITCH / step * np.sum(h**2)))
+
+
+def pooled(function, work, jobs):
+    if jobs > 1:
+        with concurrent.futures.ProcessPoolExecutor(max_workers=jobs) as pool:
+            return list(pool.map(function, work))
+    return [function(job) for job in work]
+
+
+def sweep_filter(job):
+    """Float whole-chain BER behind one filter, with its own least-squares
+    rows and tables designed on its own recovered lanes."""
+    spec, noise, snrs, sectors, columns = job
+    use_plant(spec, noise)
+    case = {"pulse": "none" if spec == "none" else "filter", "gain": plant.ADC_GAIN, "clip": True, "baseline": 0,
+            "lanes": "recovered", "tables": "recovered"}
+    with plant_variant(case):
+        case["rows"] = least_squares_farrow(4)
+        entries = case_tables(case)
+        rates = [chain_ber(case, entries, snr, sectors, columns)[0] for snr in snrs]
+        power = interpolation_error(case["rows"])
+    return rates, power, case["rows"], noise_gain()
 
 
 def filter_sweep(args):
-    """Float whole chain behind each filter, with its own least-squares rows
-    and tables designed on its own recovered lanes."""
-    print(f"float whole chain per filter, {args.sectors} sectors of {args.columns} columns, gain "
-          f"{plant.ADC_GAIN}, bl_shift 0: BER and interpolation error power of the fitted rows")
-    for kind, cutoff, order in FILTERS:
-        plant._PULSES.clear()
-        poles = butterworth_poles if kind == "butterworth" else plant.aaf_poles
-        with swapped(plant, "AAF_CUTOFF_GHZ", cutoff or plant.AAF_CUTOFF_GHZ), swapped(plant, "AAF_ORDER", order or 5), \
-                swapped(plant, "aaf_poles", poles):
-            case = {"pulse": "filter" if cutoff else "none", "gain": plant.ADC_GAIN, "clip": True, "baseline": 0,
-                    "lanes": "recovered", "tables": "recovered"}
-            with plant_variant(case):
-                case["rows"] = least_squares_farrow(4)
-                entries = case_tables(case)
-                rates = [chain_ber(case, entries, snr, args.sectors, args.columns)[0] for snr in args.snr]
-                power = interpolation_error(case["rows"])
-        plant._PULSES.clear()
-        label = "no filter" if cutoff is None else f"{kind} order {order} at {cutoff} GHz"
+    print(f"float whole chain per filter, noise at the {args.noise}, {args.sectors} sectors of {args.columns} columns, "
+          f"gain {plant.ADC_GAIN}, bl_shift 0: BER, interpolation error power of the fitted rows, noise at the "
+          "converter per unit of noise in the column-rate band, and the rows of mu, mu^2 and mu^3 in 1/64")
+    work = [(spec, args.noise, args.snr, args.sectors, args.columns) for spec in args.filter_list]
+    for spec, (rates, power, rows, gain) in zip(args.filter_list, pooled(sweep_filter, work, args.jobs)):
         text = ", ".join(f"{snr:g} dB {ber:.2e}" for snr, ber in zip(args.snr, rates))
-        print(f"  {label}: {text}, interpolation error {power:.1f} LSB^2", flush=True)
+        table = " / ".join(" ".join(f"{int(v)}" for v in np.round(row * 64)) for row in rows[1:])
+        print(f"  {spec}: {text}, interpolation error {power:.1f} LSB^2, noise gain {gain:.2f}, rows {table}",
+              flush=True)
+
+
+def split_case(job):
+    spec, noise, case, snrs, sectors, columns = job
+    use_plant(spec, noise)
+    entries = case_tables(case)
+    return [chain_ber(case, entries, snr, sectors, columns) for snr in snrs]
+
+
+def floor_split(args):
+    """The floor's sources removed one after another behind one filter, on
+    the shipped timing loop."""
+    use_plant(args.split, args.noise)
+    chain = {"pulse": "filter", "gain": plant.ADC_GAIN, "clip": True, "baseline": 0, "rows": least_squares_farrow(4),
+             "lanes": "recovered", "tables": "recovered"}
+    steps = [("whole chain, four-tap least-squares rows, tables on the recovered lanes", chain)]
+    steps.append(("interpolator error removed (12-tap least-squares Farrow)", dict(chain, rows=least_squares_farrow(12))))
+    steps.append(("loop jitter removed (interpolated at the column centres)", dict(steps[-1][1], lanes="centred")))
+    steps.append(("aliasing removed (plant at the column centres)", dict(steps[-1][1], lanes="plant")))
+    print(f"float whole chain behind {args.split}, noise at the {args.noise}, {args.sectors} sectors of "
+          f"{args.columns} columns, {FREQ_OFFSET:+.1%} offset, BER and erased share of columns")
+    work = [(args.split, args.noise, case, args.snr, args.sectors, args.columns) for _, case in steps]
+    for (name, _), results in zip(steps, pooled(split_case, work, args.jobs)):
+        rates = ", ".join(f"{snr:g} dB {ber:.2e} ({erased:.2%} erased)" for snr, (ber, erased) in zip(args.snr, results))
+        print(f"  {name}: {rates}", flush=True)
 
 
 def main(argv=None):
     parser = argparse.ArgumentParser(description="sources of the dual-reader whole-chain error floor")
     parser.add_argument("--design", action="store_true", help="print the four-tap Farrow rows in 1/64 and stop")
     parser.add_argument("--filters", action="store_true", help="compare filters ahead of the ADC and stop")
+    parser.add_argument("--filter-list", nargs="+", default=FILTERS, help="filters as kind:order:cutoff GHz, or none")
+    parser.add_argument("--split", metavar="FILTER", help="split the floor behind one filter and stop")
+    parser.add_argument("--noise", choices=["converter", "reader"], default="converter",
+                        help="where the plant's noise enters, behind or ahead of the filter")
+    parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--snr", type=float, nargs="+", default=[22, 30])
     parser.add_argument("--sectors", type=int, default=2)
     parser.add_argument("--columns", type=int, default=16384)
     args = parser.parse_args(argv)
+    if args.noise == "reader" and (args.split == "none" or args.filters and "none" in args.filter_list):
+        parser.error("noise ahead of the filter needs a filter")
+    plant.NOISE_AT = args.noise
+    if args.split:
+        floor_split(args)
+        return 0
+    if args.filters:
+        filter_sweep(args)
+        return 0
 
     four = least_squares_farrow(4)
     if args.design:
         print("four-tap Farrow rows of mu, mu^2 and mu^3 over z[m-1] .. z[m+2], in 1/64:")
         for row in four[1:]:
             print("  " + " ".join(f"{int(v):4d}" for v in np.round(row * 64)))
-        return 0
-    if args.filters:
-        filter_sweep(args)
         return 0
 
     print("interpolation error power in LSB^2 at random fractions, dual-reader, gain "
