@@ -208,7 +208,9 @@ def case_tables(case):
 
 
 def chain_ber(case, entries, snr, sectors, columns):
-    errors = bits = erased_columns = 0
+    """BER and erased share of columns over the sectors that hold lock, and
+    how many sectors lost it."""
+    errors = bits = erased_columns = lost = 0
     for sector in range(sectors):
         rng = np.random.default_rng(2000 + 1000 * sector + int(10 * snr))
         x0, x1, erase, data = lanes(case, snr, columns, rng)
@@ -216,10 +218,24 @@ def chain_ber(case, entries, snr, sectors, columns):
         start = model.init_state(plant.SYNC_PATTERN, False)
         hard, _ = plant.detect_sector(x0, x1, erase, columns, MODE, entries, banks, start)
         erased = erase[model.EQ_HIST :]
-        errors += int(np.where(erased, 0, (hard[:, :2] != data.T).sum(axis=1)).sum())
+        counts = np.where(erased, 0, (hard[:, :2] != data.T).sum(axis=1))
+        if counts[: columns // 1024 * 1024].reshape(-1, 1024).sum(axis=1).max() > plant.LOCK_LOST * 2048:
+            lost += 1
+            continue
+        errors += int(counts.sum())
         bits += int(np.sum(~erased)) * 2
         erased_columns += int(np.sum(erased))
-    return errors / bits, erased_columns / (sectors * columns)
+    if not bits:
+        return float("nan"), float("nan"), lost
+    return errors / bits, erased_columns / (columns * (sectors - lost)), lost
+
+
+def rate_text(snr, result, erasures=False):
+    ber, erased, lost = result
+    text = f"{snr:g} dB {ber:.2e}"
+    notes = [f"{erased:.2%} erased"] if erasures else []
+    notes += [f"{lost} lost lock"] if lost else []
+    return text + (f" ({', '.join(notes)})" if notes else "")
 
 
 def cases(ls12):
@@ -293,7 +309,7 @@ def sweep_filter(job):
     with plant_variant(case):
         case["rows"] = least_squares_farrow(4)
         entries = case_tables(case)
-        rates = [chain_ber(case, entries, snr, sectors, columns)[0] for snr in snrs]
+        rates = [chain_ber(case, entries, snr, sectors, columns) for snr in snrs]
         power = interpolation_error(case["rows"])
     return rates, power, case["rows"], noise_gain()
 
@@ -304,7 +320,7 @@ def filter_sweep(args):
           "converter per unit of noise in the column-rate band, and the rows of mu, mu^2 and mu^3 in 1/64")
     work = [(spec, args.noise, args.snr, args.sectors, args.columns) for spec in args.filter_list]
     for spec, (rates, power, rows, gain) in zip(args.filter_list, pooled(sweep_filter, work, args.jobs)):
-        text = ", ".join(f"{snr:g} dB {ber:.2e}" for snr, ber in zip(args.snr, rates))
+        text = ", ".join(rate_text(snr, result) for snr, result in zip(args.snr, rates))
         table = " / ".join(" ".join(f"{int(v)}" for v in np.round(row * 64)) for row in rows[1:])
         print(f"  {spec}: {text}, interpolation error {power:.1f} LSB^2, noise gain {gain:.2f}, rows {table}",
               flush=True)
@@ -331,7 +347,7 @@ def floor_split(args):
           f"{args.columns} columns, {FREQ_OFFSET:+.1%} offset, BER and erased share of columns")
     work = [(args.split, args.noise, case, args.snr, args.sectors, args.columns) for _, case in steps]
     for (name, _), results in zip(steps, pooled(split_case, work, args.jobs)):
-        rates = ", ".join(f"{snr:g} dB {ber:.2e} ({erased:.2%} erased)" for snr, (ber, erased) in zip(args.snr, results))
+        rates = ", ".join(rate_text(snr, result, True) for snr, result in zip(args.snr, results))
         print(f"  {name}: {rates}", flush=True)
 
 
@@ -381,7 +397,7 @@ def main(argv=None):
         with plant_variant(case):
             entries = case_tables(case)
             results = [chain_ber(case, entries, snr, args.sectors, args.columns) for snr in args.snr]
-        rates = ", ".join(f"{snr:g} dB {ber:.2e} ({erased:.2%} erased)" for snr, (ber, erased) in zip(args.snr, results))
+        rates = ", ".join(rate_text(snr, result, True) for snr, result in zip(args.snr, results))
         print(f"  {name}: {rates}", flush=True)
     return 0
 
