@@ -433,8 +433,9 @@ Fixed-point loss
 ----------------
 
 ``make fxloss`` compares the bit-exact model with the floating-point model
-in dual-reader mode, in two ways, and passes only if both reach BER 1e-3 and
-the bit-exact one needs at most 0.3 dB more SNR there.
+in dual-reader mode, in two ways. It passes only if both reach BER 1e-3
+with the bit-exact one needing at most 0.3 dB more SNR there, and if the
+whole-chain figure holds from one draw of sectors to the next.
 
 The first comparison feeds both detectors the same column-synchronous
 samples. The plant is sampled at the column centres and quantized by the
@@ -448,61 +449,66 @@ timing recovery, equalizer and detector, with the bank tables. The float
 side uses the front end of ``dv/model/srdc_float.py``, which has the loop
 structure of the specification's front end in floating point with no
 quantization of internal values (the ADC codes stay 8-bit, because the
-converter belongs to the plant). Each point counts about 131,000 bits (four
-16,384-column sectors, two tracks, over the columns that are not erased).
-Both sides see the same erasure flags, because the flags come from the raw
-ADC codes.
+converter belongs to the plant). Both sides see the same erasure flags,
+because the flags come from the raw ADC codes. The chain runs on two
+disjoint draws of 16 sectors of 16,384 columns per point (sectors 0 to 15
+and 16 to 31, about 524,000 bits per point and draw). Each draw must cross
+BER 1e-3 with a loss of at most 0.3 dB, and the bit-exact crossings of the
+two draws must lie within 0.1 dB of each other. The float crossings are
+printed but not judged against each other.
+
+On the current plant the target fails both ways:
 
 .. list-table::
    :header-rows: 1
 
    * - Samples
-     - Bits per point
      - SNR at BER 1e-3, bit-exact
      - SNR at BER 1e-3, float
      - Loss
    * - Column-synchronous
-     - 262,144
      - 23.34 dB
      - 23.18 dB
      - 0.16 dB
-   * - Whole chain, +0.1%
-     - 131,072
-     - 34.68 dB
-     - 34.82 dB
-     - -0.15 dB
+   * - Whole chain, +0.1%, sectors 0 to 15
+     - 35.87 dB
+     - 35.04 dB
+     - 0.83 dB
+   * - Whole chain, +0.1%, sectors 16 to 31
+     - 35.53 dB
+     - 34.72 dB
+     - 0.81 dB
 
-.. list-table:: Whole chain, dual-reader, +0.1%
+.. list-table:: Whole chain, dual-reader, +0.1%, bit-exact BER (float in parentheses)
    :header-rows: 1
 
    * - SNR
-     - Bit-exact BER
-     - Float BER
+     - Sectors 0 to 15
+     - Sectors 16 to 31
    * - 24 dB
-     - 2.75e-3
-     - 2.68e-3
+     - 2.75e-3 (2.70e-3)
+     - 2.70e-3 (2.59e-3)
    * - 28 dB
-     - 1.60e-3
-     - 1.42e-3
+     - 1.44e-3 (1.41e-3)
+     - 1.55e-3 (1.50e-3)
    * - 32 dB
-     - 1.26e-3
-     - 1.24e-3
+     - 1.14e-3 (1.14e-3)
+     - 1.10e-3 (1.09e-3)
    * - 36 dB
-     - 8.93e-4
-     - 9.16e-4
+     - 9.96e-4 (9.59e-4)
+     - 9.88e-4 (9.61e-4)
    * - 40 dB
-     - 9.38e-4
-     - 8.93e-4
+     - 8.89e-4 (8.64e-4)
+     - 9.80e-4 (9.42e-4)
 
-The whole chain reaches 1e-3 only on the flat end of its curve, between 32
-and 36 dB, and levels off near 9e-4 above that. There a change of a few
-percent in BER moves the crossing by a dB, so the loss figure is less sure
-than its size suggests. At every point the two models are within 13% of
-each other, and at 32 dB and above within 5%. The design notes (whole-chain
-error floor) give what is left of the floor. ``make fxloss`` exits 0 when
-both rows reach 1e-3 with at most 0.3 dB of loss. It took 18 minutes with
-one job on a loaded machine (``--jobs 2`` is the default) and prints the
-conventional and SRTR whole-chain curves after the judged rows.
+The two crossings lie 0.34 dB apart. The chain reaches 1e-3 only on the
+flat end of its curve. From 28 dB up the bit-exact side lies within 4% of
+the float side, above it at all but one point, and there a few percent in
+BER move the crossing by most of a dB. The design notes (whole-chain error floor) give what is left
+of the floor. The run took 11 minutes 39 seconds with two jobs (the
+default) on a machine shared with other loaded jobs, and it prints the
+conventional and SRTR whole-chain curves (two sectors each, not judged)
+after the judged rows.
 
 Formal proofs
 -------------
