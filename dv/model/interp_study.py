@@ -22,6 +22,8 @@ SAMPLES_PER_COLUMN = plant.ADC_RATE / plant.column_rate(MODE)
 FREQ_OFFSET = 0.001
 BANK = 1
 DESIGN_SEED = 5
+# Data columns at the start of a sector left out of the error count
+SKIP = 0
 DESIGN_COLUMNS = 60000
 STUDY_TRAIN_COLUMNS = 24000
 OLD_BL_SHIFT = 6
@@ -219,6 +221,8 @@ def chain_ber(case, entries, snr, sectors, columns):
         hard, _ = plant.detect_sector(x0, x1, erase, columns, MODE, entries, banks, start)
         erased = erase[model.EQ_HIST :]
         counts = np.where(erased, 0, (hard[:, :2] != data.T).sum(axis=1))
+        counts[:SKIP] = 0
+        erased = erased[SKIP:]
         if counts[: columns // 1024 * 1024].reshape(-1, 1024).sum(axis=1).max() > plant.LOCK_LOST * 2048:
             lost += 1
             continue
@@ -227,7 +231,7 @@ def chain_ber(case, entries, snr, sectors, columns):
         erased_columns += int(np.sum(erased))
     if not bits:
         return float("nan"), float("nan"), lost
-    return errors / bits, erased_columns / (columns * (sectors - lost)), lost
+    return errors / bits, erased_columns / ((columns - SKIP) * (sectors - lost)), lost
 
 
 def rate_text(snr, result, erasures=False):
@@ -352,6 +356,8 @@ def floor_split(args):
 
 
 def main(argv=None):
+    global SKIP
+
     parser = argparse.ArgumentParser(description="sources of the dual-reader whole-chain error floor")
     parser.add_argument("--design", action="store_true", help="print the four-tap Farrow rows in 1/64 and stop")
     parser.add_argument("--filters", action="store_true", help="compare filters ahead of the ADC and stop")
@@ -360,6 +366,7 @@ def main(argv=None):
     parser.add_argument("--noise", choices=["converter", "reader"], default="converter",
                         help="where the plant's noise enters, behind or ahead of the filter")
     parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--skip", type=int, default=SKIP, help="data columns at the sector start left out of the count")
     parser.add_argument("--snr", type=float, nargs="+", default=[22, 30])
     parser.add_argument("--sectors", type=int, default=2)
     parser.add_argument("--columns", type=int, default=16384)
@@ -367,6 +374,7 @@ def main(argv=None):
     if args.noise == "reader" and (args.split == "none" or args.filters and "none" in args.filter_list):
         parser.error("noise ahead of the filter needs a filter")
     plant.NOISE_AT = args.noise
+    SKIP = args.skip
     if args.split:
         floor_split(args)
         return 0
