@@ -458,6 +458,248 @@ samples, so the loop moves by 0.1 of a sample and nothing is counted. Note that 
 short way after a jump, so a jump of 0.55 of a bit and one of -0.45 give the
 same count, and only the first leaves the data one bit off.
 
+Noise ahead of the filter
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The testbench plant adds its noise at the converter, behind the filter. In
+a real front end the reader and preamplifier noise passes through the
+filter, and only the converter's rounding comes after it. The float plant
+can model that (``--noise reader`` in ``srdc_float.py`` and
+``interp_study.py``). The noise is then white ahead of the filter, with the
+power 10^(-SNR/10) of the unfiltered island peak in the band up to half the
+column rate, so a column-synchronous sampler behind an ideal low-pass at
+that frequency would see exactly the deviation 10^(-SNR/20). This is the
+convention of the reference reports, which add white Gaussian noise of
+deviation sigma to bit-rate samples and define SNR as 20 log10(Vp/sigma)
+with a readback peak Vp of 1. The specification and the testbench still
+place the noise at the converter.
+
+We swept filter type, order and cutoff against the column-rate Nyquist
+frequency (1.0 GHz in dual-reader mode) with the noise on either side. Each
+filter gets its own four-tap Farrow rows fitted to the band it passes and
+its own tables designed on its recovered lanes, and the timing loop is the
+shipped one. The runs use six 16,384-column dual-reader sectors at +0.1%
+(``python3 dv/model/interp_study.py --filters --jobs 2 --sectors 6``, with
+``--noise reader --snr 30``, ``--noise reader --snr 36`` and ``--noise
+converter --snr 30 36``, and the table's filters in ``--filter-list`` as
+``bessel:4:1.0`` and so on, about 2 to 4 minutes each). A sector that loses
+lock is left out of its rate and noted. The noise gain is the deviation at
+the converter per unit of noise in the column-rate band.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Filter
+     - Reader noise, 30 dB
+     - Reader noise, 36 dB
+     - Converter noise, 30 dB
+     - Converter noise, 36 dB
+     - Noise gain
+     - Interpolation error
+   * - Bessel, order 3, 1.0 GHz
+     - 1.93e-3
+     - 1.09e-3
+     - 1.85e-3
+     - 1.14e-3
+     - 1.04
+     - 4.9 LSB²
+   * - Bessel, order 4, 1.0 GHz
+     - 1.89e-3
+     - 1.01e-3
+     - 1.93e-3
+     - 1.23e-3
+     - 1.02
+     - 4.8 LSB²
+   * - Bessel, order 5, 1.0 GHz
+     - 1.68e-3, one sector lost lock
+     - 1.05e-3
+     - 1.97e-3
+     - 1.22e-3
+     - 1.02
+     - 4.9 LSB²
+   * - Bessel, order 5, 1.2 GHz
+     - 1.75e-3, one sector lost lock
+     - not run
+     - not run
+     - not run
+     - 1.12
+     - 6.2 LSB²
+   * - Bessel, order 5, 1.6 GHz (shipped)
+     - 2.12e-3
+     - 1.15e-3
+     - 2.10e-3
+     - 1.07e-3
+     - 1.29
+     - 7.8 LSB²
+   * - Butterworth, order 3, 1.0 GHz
+     - 1.90e-3
+     - 1.11e-3
+     - 1.96e-3, one sector lost lock
+     - 1.17e-3
+     - 1.02
+     - 4.6 LSB²
+   * - Butterworth, order 5, 1.0 GHz
+     - 2.55e-3, one sector lost lock
+     - not run
+     - not run
+     - not run
+     - 1.01
+     - 4.2 LSB²
+   * - Butterworth, order 5, 1.2 GHz
+     - 1.91e-3
+     - 1.03e-3
+     - 1.74e-3
+     - 1.12e-3
+     - 1.10
+     - 7.0 LSB²
+
+Neither the place of the noise nor the filter moves the rates by more than
+about 20%, which six sectors cannot resolve. Moving the
+cutoff down to the column-rate Nyquist frequency lowers the interpolation
+error from 7.8 to 4.8 LSB² and keeps the reader noise at the converter
+close to its in-band value, but the rates at 36 dB stay near 1e-3. The
+lock losses happen in the float front end, so they belong to the shipped
+loop on that plant and not to its arithmetic, and the acquisition has to be
+judged again on any new plant.
+
+The candidate that lowers the floor most is a fourth-order Bessel low-pass
+at 1.0 GHz with the noise at the reader. Its Farrow rows over ``z[m-1]`` to
+``z[m+2]`` are, in 1/64 (``interp_study.py --filters --filter-list
+bessel:4:1.0 --noise reader``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - ``z[m-1]``
+     - ``z[m]``
+     - ``z[m+1]``
+     - ``z[m+2]``
+   * - mu
+     - -41
+     - -10
+     - 62
+     - -19
+   * - mu²
+     - 62
+     - -110
+     - 59
+     - -4
+   * - mu³
+     - -22
+     - 56
+     - -57
+     - 23
+
+We split its floor the same way as above, removing one source after
+another on the same sectors and with the shipped timing loop (``python3
+dv/model/interp_study.py --split FILTER --jobs 2 --sectors 6 --snr 30 36``,
+with ``bessel:4:1.0 --noise reader`` and ``bessel:5:1.6 --noise
+converter``, about 3 minutes each). Nothing was erased in any run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Float chain, each row on top of the one above
+     - Candidate, 30 dB
+     - Candidate, 36 dB
+     - Shipped plant, 30 dB
+     - Shipped plant, 36 dB
+   * - Whole chain, four-tap least-squares rows, tables on the recovered
+       lanes
+     - 1.89e-3
+     - 1.01e-3
+     - 2.10e-3
+     - 1.07e-3
+   * - Interpolator error removed (12-tap least-squares Farrow)
+     - 1.84e-3
+     - 8.85e-4
+     - 1.78e-3
+     - 9.56e-4
+   * - Loop jitter removed (same interpolator at the column centres)
+     - 7.58e-4
+     - 3.81e-4
+     - 8.19e-4
+     - 5.49e-4
+   * - Aliasing removed (plant at the column centres)
+     - 3.00e-4
+     - 1.48e-4
+     - 1.93e-4
+     - 6.10e-5
+
+Most of what the loop costs comes at the start of a sector, while it
+learns the 0.1% offset. The same runs with the first 4,096 data columns of
+every sector left out of the count (``--skip 4096``) give:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Float chain, columns 4,096 on
+     - Candidate, 30 dB
+     - Candidate, 36 dB
+     - Shipped plant, 30 dB
+     - Shipped plant, 36 dB
+   * - Whole chain
+     - 1.09e-3
+     - 5.63e-4
+     - 1.02e-3
+     - 7.32e-4
+   * - Interpolator error removed
+     - 1.02e-3
+     - 4.54e-4
+     - 1.00e-3
+     - 6.37e-4
+   * - Loop jitter removed
+     - 8.14e-4
+     - 3.53e-4
+     - 8.07e-4
+     - 5.02e-4
+   * - Aliasing removed
+     - 2.78e-4
+     - 1.29e-4
+     - 1.97e-4
+     - 5.43e-5
+
+Over the whole sector the loop is the largest source on both plants.
+Taking the recovered instants away more than halves the rate at 30 dB,
+while the interpolator costs only a few percent behind the candidate
+filter. From column 4,096 on the loop costs about a fifth and the whole
+chain at 36 dB stays below 1e-3 on both plants, so the floor near 1e-3
+comes from the pull-in at the start of each sector. Its
+last row is higher than the shipped plant's. At the same SNR the reader
+noise puts all of its power into the column band, where the converter
+noise puts five sixths of it there, and the lower cutoff also takes some
+signal out of the band. Its whole chain crosses 1e-3 only near 38 dB
+and stays flat above 34 dB (12 sectors per point, ``interp_study.py
+--filters --filter-list bessel:4:1.0 --noise reader --jobs 2 --sectors 12
+--snr 28 30 32 34 36 38 40``, about 4 minutes):
+
+.. list-table::
+   :header-rows: 1
+
+   * - SNR
+     - 28 dB
+     - 30 dB
+     - 32 dB
+     - 34 dB
+     - 36 dB
+     - 38 dB
+     - 40 dB
+   * - Float BER
+     - 1.78e-3
+     - 1.69e-3
+     - 1.28e-3
+     - 1.07e-3
+     - 1.16e-3
+     - 9.84e-4
+     - 9.74e-4
+
+So the filter and the noise's place will not make the fixed-point loss a
+stable figure. The floor has to come down in the timing loop's pull-in at
+the start of a sector. ``make fxloss`` and this study meet it in every
+sector, because each of their sectors starts a read with no learned
+frequency.
+
 Equalizer and banks
 -------------------
 
