@@ -166,8 +166,9 @@ beside the bank tables as ``centred_sets``.
 
 The whole chain from ADC samples at +0.1% gives these bit error rates with
 the loop as it now stands (``make fxloss``, bit-exact model, float in
-parentheses). The dual-reader row has four 16,384-column sectors per point,
-the others two.
+parentheses). The dual-reader rows are the two draws of 16 sectors of
+16,384 columns per point that the target judges, the others have two
+sectors.
 
 .. list-table::
    :header-rows: 1
@@ -178,12 +179,18 @@ the others two.
      - 32 dB
      - 36 dB
      - 40 dB
-   * - Dual-reader
-     - 2.82e-3 (2.82e-3)
-     - 1.76e-3 (1.61e-3)
-     - 1.14e-3 (1.16e-3)
-     - 9.46e-4 (9.23e-4)
-     - 9.08e-4 (8.77e-4)
+   * - Dual-reader, sectors 0 to 15
+     - 2.75e-3 (2.70e-3)
+     - 1.44e-3 (1.41e-3)
+     - 1.14e-3 (1.14e-3)
+     - 9.96e-4 (9.59e-4)
+     - 8.89e-4 (8.64e-4)
+   * - Dual-reader, sectors 16 to 31
+     - 2.70e-3 (2.59e-3)
+     - 1.55e-3 (1.50e-3)
+     - 1.10e-3 (1.09e-3)
+     - 9.88e-4 (9.61e-4)
+     - 9.80e-4 (9.42e-4)
    * - SRTR
      - 3.25e-2 (3.29e-2)
      - 1.94e-2 (1.92e-2)
@@ -197,13 +204,12 @@ the others two.
      - 1.72e-2 (1.65e-2)
      - 2.42e-1 (2.42e-1)
 
-The dual-reader chain reaches 1e-3 near 34.6 dB in float and 34.8 dB fixed,
-a loss of 0.24 dB, and then levels off near 9e-4. On that flat end a few
-percent more errors on the fixed side move the crossing by a dB, so the
-figure depends on the sectors drawn. With eight sectors per point
-(``--chain-only --chain-sectors 8 --curve-modes``) the same row crosses at
-36.0 dB in float and 37.1 dB fixed, a loss of 1.06 dB, with the fixed side
-3% to 7% above the float side from 28 dB up. Conventional and SRTR mode stay
+The dual-reader chain levels off near 1e-3 from 32 dB up. The first draw
+crosses 1e-3 at 35.04 dB in float and 35.87 dB fixed, a loss of 0.83 dB,
+and the second at 34.72 dB and 35.53 dB, a loss of 0.81 dB. On that flat
+end a few percent more errors on the fixed side move the crossing by most
+of a dB, and the two fixed crossings lie 0.34 dB apart, so the target
+fails both its loss and its stability check. Conventional and SRTR mode stay
 above 1%, limited by the neighbouring tracks that their detectors treat as
 noise. At 40 dB one of the two conventional sectors loses lock in both
 models. From the sync mark on, its NCO step sits 0.1% to 0.14% above
