@@ -75,16 +75,23 @@ Targets missed or not measured
        1,150, before its asperity at column 1,596, so relock cannot be
        judged there.
    * - Fixed-point loss on the whole chain
-     - Met by ``make fxloss`` with four 16,384-column sectors per point: the
-       dual-reader chain from ADC samples at 0.1% offset reaches BER 1e-3 at
-       34.60 dB in float and 34.83 dB fixed, a loss of 0.24 dB. The curve is
-       flat near 9e-4 there, so the figure depends on the sectors drawn.
-       With eight sectors per point (``srdc_float.py --chain-only
-       --chain-sectors 8 --curve-modes``) the loss is 1.06 dB, with the
-       fixed side 3% to 7% above the float side from 28 dB up.
+     - Missed. ``make fxloss`` runs the dual-reader chain from ADC samples at
+       0.1% offset on two disjoint draws of 16 sectors of 16,384 columns per
+       point and fails both of its checks. The draws cross BER 1e-3 at 35.87
+       dB and 35.53 dB fixed (35.04 dB and 34.72 dB float), losses of 0.83
+       dB and 0.81 dB against 0.3 dB, and the fixed crossings lie 0.34 dB
+       apart against 0.1 dB. The column-synchronous loss is 0.16 dB. The
+       run took 11 minutes 39 seconds with two jobs on a loaded machine.
    * - Whole-chain error floor
-     - The dual-reader chain levels off near 9e-4 (9.08e-4 at 40 dB,
-       ``make fxloss``). Conventional and SRTR sectors stay above 1% (1.7%
+     - The dual-reader chain levels off near 1e-3 from 32 dB up (8.89e-4 and
+       9.80e-4 at 40 dB in the two draws of ``make fxloss``). In the float
+       model most of the floor comes from the timing loop's pull-in at 0.1%
+       offset at the start of each sector. Leaving out the first 4,096
+       columns brings the float chain's 36 dB rate from 1.07e-3 to 7.32e-4
+       (``python3 dv/model/interp_study.py --split bessel:5:1.6 --jobs 2
+       --sectors 6 --snr 30 36``, with and without ``--skip 4096``).
+       Neither noise placed ahead of the filter nor any filter tried moves
+       the rate by more than about 20%, see the design notes. Conventional and SRTR sectors stay above 1% (1.7%
        to 2.4% and 1.2% to 3.3% from 24 to 40 dB), limited by the
        neighbouring tracks that their detectors treat as noise. At 40 dB
        one of the two conventional sectors of ``make fxloss`` loses lock in
