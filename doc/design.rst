@@ -474,11 +474,15 @@ can model that (``--noise reader`` in ``srdc_float.py`` and
 ``interp_study.py``). The noise is then white ahead of the filter, with the
 power 10^(-SNR/10) of the unfiltered island peak in the band up to half the
 column rate, so a column-synchronous sampler behind an ideal low-pass at
-that frequency would see exactly the deviation 10^(-SNR/20). This is the
-convention of the reference reports, which add white Gaussian noise of
-deviation sigma to bit-rate samples and define SNR as 20 log10(Vp/sigma)
-with a readback peak Vp of 1. The specification and the testbench still
-place the noise at the converter.
+that frequency would see exactly the deviation 10^(-SNR/20). This keeps
+the convention of the final report "Design of Advanced Joint Signal
+Processing Scheme for Multi-head Multi-track Recording Channels in BPMR and
+other High Areal Density Recording Systems" (the paper "Study of Detectors
+with Noise Predictor for High Areal Density BPMR Systems", sections II and
+IV), which adds white Gaussian noise of deviation sigma to the bit-rate
+samples of the readback and defines SNR as 20 log10(Vp/sigma) with a
+readback peak Vp of 1. The specification and the testbench still place the
+noise at the converter.
 
 We swept filter type, order and cutoff against the column-rate Nyquist
 frequency (1.0 GHz in dual-reader mode) with the noise on either side. Each
@@ -488,7 +492,7 @@ shipped one. The runs use six 16,384-column dual-reader sectors at +0.1%
 (``python3 dv/model/interp_study.py --filters --jobs 2 --sectors 6``, with
 ``--noise reader --snr 30``, ``--noise reader --snr 36`` and ``--noise
 converter --snr 30 36``, and the table's filters in ``--filter-list`` as
-``bessel:4:1.0`` and so on, about 2 to 4 minutes each). A sector that loses
+``bessel:4:1.0`` and so on, 1.5 to 3 minutes each). A sector that loses
 lock is left out of its rate and noted. The noise gain is the deviation at
 the converter per unit of noise in the column-rate band.
 

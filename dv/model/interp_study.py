@@ -276,9 +276,11 @@ def analog_poles(kind, order):
     raise ValueError(f"unknown filter {kind}")
 
 
-def use_plant(spec, noise):
-    """Filter (kind:order:cutoff GHz, or none) and noise place for the rest
-    of the process."""
+def use_plant(spec, noise, skip):
+    """Filter (kind:order:cutoff GHz, or none), noise place and skipped
+    columns for the rest of the process."""
+    global SKIP
+    SKIP = skip
     plant.NOISE_AT = noise
     plant._PULSES.clear()
     if spec != "none":
@@ -306,8 +308,8 @@ def pooled(function, work, jobs):
 def sweep_filter(job):
     """Float whole-chain BER behind one filter, with its own least-squares
     rows and tables designed on its own recovered lanes."""
-    spec, noise, snrs, sectors, columns = job
-    use_plant(spec, noise)
+    spec, noise, skip, snrs, sectors, columns = job
+    use_plant(spec, noise, skip)
     case = {"pulse": "none" if spec == "none" else "filter", "gain": plant.ADC_GAIN, "clip": True, "baseline": 0,
             "lanes": "recovered", "tables": "recovered"}
     with plant_variant(case):
@@ -322,7 +324,7 @@ def filter_sweep(args):
     print(f"float whole chain per filter, noise at the {args.noise}, {args.sectors} sectors of {args.columns} columns, "
           f"gain {plant.ADC_GAIN}, bl_shift 0: BER, interpolation error power of the fitted rows, noise at the "
           "converter per unit of noise in the column-rate band, and the rows of mu, mu^2 and mu^3 in 1/64")
-    work = [(spec, args.noise, args.snr, args.sectors, args.columns) for spec in args.filter_list]
+    work = [(spec, args.noise, args.skip, args.snr, args.sectors, args.columns) for spec in args.filter_list]
     for spec, (rates, power, rows, gain) in zip(args.filter_list, pooled(sweep_filter, work, args.jobs)):
         text = ", ".join(rate_text(snr, result) for snr, result in zip(args.snr, rates))
         table = " / ".join(" ".join(f"{int(v)}" for v in np.round(row * 64)) for row in rows[1:])
@@ -331,8 +333,8 @@ def filter_sweep(args):
 
 
 def split_case(job):
-    spec, noise, case, snrs, sectors, columns = job
-    use_plant(spec, noise)
+    spec, noise, skip, case, snrs, sectors, columns = job
+    use_plant(spec, noise, skip)
     entries = case_tables(case)
     return [chain_ber(case, entries, snr, sectors, columns) for snr in snrs]
 
@@ -340,7 +342,7 @@ def split_case(job):
 def floor_split(args):
     """The floor's sources removed one after another behind one filter, on
     the shipped timing loop."""
-    use_plant(args.split, args.noise)
+    use_plant(args.split, args.noise, args.skip)
     chain = {"pulse": "filter", "gain": plant.ADC_GAIN, "clip": True, "baseline": 0, "rows": least_squares_farrow(4),
              "lanes": "recovered", "tables": "recovered"}
     steps = [("whole chain, four-tap least-squares rows, tables on the recovered lanes", chain)]
@@ -349,7 +351,7 @@ def floor_split(args):
     steps.append(("aliasing removed (plant at the column centres)", dict(steps[-1][1], lanes="plant")))
     print(f"float whole chain behind {args.split}, noise at the {args.noise}, {args.sectors} sectors of "
           f"{args.columns} columns, {FREQ_OFFSET:+.1%} offset, BER and erased share of columns")
-    work = [(args.split, args.noise, case, args.snr, args.sectors, args.columns) for _, case in steps]
+    work = [(args.split, args.noise, args.skip, case, args.snr, args.sectors, args.columns) for _, case in steps]
     for (name, _), results in zip(steps, pooled(split_case, work, args.jobs)):
         rates = ", ".join(rate_text(snr, result, True) for snr, result in zip(args.snr, results))
         print(f"  {name}: {rates}", flush=True)

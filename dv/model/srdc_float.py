@@ -1038,6 +1038,8 @@ def main(argv=None):
     parser.add_argument("--modes", type=int, nargs="+", default=[MODE_CONV, MODE_SRTR, MODE_DUAL])
     args = parser.parse_args(argv)
     NOISE_AT = args.noise
+    if NOISE_AT != "converter" and not args.chain_only and not args.clean and not args.erasures:
+        parser.error("the column-synchronous row keeps its noise at the converter, so use --chain-only")
     tables = design_tables.load()
     if args.clean:
         return clean_rates(args, tables)
