@@ -572,8 +572,8 @@ lock losses happen in the float front end, so they belong to the shipped
 loop on that plant and not to its arithmetic, and the acquisition has to be
 judged again on any new plant.
 
-The candidate that lowers the floor most is a fourth-order Bessel low-pass
-at 1.0 GHz with the noise at the reader. Its Farrow rows over ``z[m-1]`` to
+The candidate with the lowest rate at 36 dB is a fourth-order Bessel
+low-pass at 1.0 GHz with the noise at the reader. Its Farrow rows over ``z[m-1]`` to
 ``z[m+2]`` are, in 1/64 (``interp_study.py --filters --filter-list
 bessel:4:1.0 --noise reader``):
 
@@ -603,9 +603,10 @@ bessel:4:1.0 --noise reader``):
 
 We split its floor the same way as above, removing one source after
 another on the same sectors and with the shipped timing loop (``python3
-dv/model/interp_study.py --split FILTER --jobs 2 --sectors 6 --snr 30 36``,
-with ``bessel:4:1.0 --noise reader`` and ``bessel:5:1.6 --noise
-converter``, about 3 minutes each). Nothing was erased in any run.
+dv/model/interp_study.py --split FILTER --jobs 2 --sectors 16 --snr 30
+36``, with ``bessel:4:1.0 --noise reader`` and ``bessel:5:1.6 --noise
+converter``, about 8 minutes each). Nothing was erased and no sector lost
+lock in these runs.
 
 .. list-table::
    :header-rows: 1
@@ -617,25 +618,25 @@ converter``, about 3 minutes each). Nothing was erased in any run.
      - Shipped plant, 36 dB
    * - Whole chain, four-tap least-squares rows, tables on the recovered
        lanes
-     - 1.89e-3
-     - 1.01e-3
-     - 2.10e-3
-     - 1.07e-3
+     - 1.61e-3
+     - 1.12e-3
+     - 1.62e-3
+     - 1.11e-3
    * - Interpolator error removed (12-tap least-squares Farrow)
-     - 1.84e-3
-     - 8.85e-4
-     - 1.78e-3
-     - 9.56e-4
+     - 1.50e-3
+     - 1.00e-3
+     - 1.39e-3
+     - 1.07e-3
    * - Loop jitter removed (same interpolator at the column centres)
-     - 7.58e-4
-     - 3.81e-4
-     - 8.19e-4
-     - 5.49e-4
+     - 8.01e-4
+     - 4.60e-4
+     - 8.18e-4
+     - 5.66e-4
    * - Aliasing removed (plant at the column centres)
-     - 3.00e-4
-     - 1.48e-4
-     - 1.93e-4
-     - 6.10e-5
+     - 3.45e-4
+     - 1.70e-4
+     - 1.91e-4
+     - 8.20e-5
 
 Most of what the loop costs comes at the start of a sector, while it
 learns the 0.1% offset. The same runs with the first 4,096 data columns of
@@ -650,44 +651,50 @@ every sector left out of the count (``--skip 4096``) give:
      - Shipped plant, 30 dB
      - Shipped plant, 36 dB
    * - Whole chain
-     - 1.09e-3
-     - 5.63e-4
-     - 1.02e-3
-     - 7.32e-4
+     - 1.07e-3
+     - 6.69e-4
+     - 1.03e-3
+     - 8.01e-4
    * - Interpolator error removed
-     - 1.02e-3
-     - 4.54e-4
-     - 1.00e-3
-     - 6.37e-4
+     - 9.77e-4
+     - 6.05e-4
+     - 9.36e-4
+     - 6.99e-4
    * - Loop jitter removed
-     - 8.14e-4
-     - 3.53e-4
-     - 8.07e-4
-     - 5.02e-4
+     - 7.99e-4
+     - 4.48e-4
+     - 7.99e-4
+     - 5.44e-4
    * - Aliasing removed
-     - 2.78e-4
-     - 1.29e-4
-     - 1.97e-4
-     - 5.43e-5
+     - 3.38e-4
+     - 1.68e-4
+     - 1.88e-4
+     - 8.39e-5
 
-Over the whole sector the loop is the largest source on both plants.
-Taking the recovered instants away more than halves the rate at 30 dB,
-while the interpolator costs only a few percent behind the candidate
-filter. From column 4,096 on the loop costs about a fifth and the whole
-chain at 36 dB stays below 1e-3 on both plants, so the floor near 1e-3
-comes from the pull-in at the start of each sector. Its
-last row is higher than the shipped plant's. At the same SNR the reader
-noise puts all of its power into the column band, where the converter
-noise puts five sixths of it there, and the lower cutoff also takes some
-signal out of the band. Its whole chain crosses 1e-3 only near 38 dB
-and stays flat above 34 dB (12 sectors per point, ``interp_study.py
+Over the whole sector the loop is the largest source on both plants, and
+taking the recovered instants away halves the rate at 30 dB. From column
+4,096 on the loop costs only a fifth to a quarter, and the whole chain at
+36 dB stays below 1e-3 on both plants. So the floor near 1e-3 comes from the
+pull-in at the start of each sector, and the candidate filter does not
+change it. Over 16 sectors the two plants give the same whole-sector rates
+(1.61e-3 and 1.62e-3 at 30 dB). Only from column 4,096 on does the
+candidate come out lower at 36 dB (6.69e-4 against 8.01e-4). Its last row
+is higher than the shipped plant's, because at the same SNR the reader
+noise puts all of its power into the column band, where the converter noise
+puts five sixths of it, and the lower cutoff also takes some signal out of
+the band.
+
+The candidate's whole chain crosses 1e-3 only near 38 dB and stays flat
+above 34 dB (12 sectors per point, ``python3 dv/model/interp_study.py
 --filters --filter-list bessel:4:1.0 --noise reader --jobs 2 --sectors 12
---snr 28 30 32 34 36 38 40``, about 4 minutes):
+--snr 28 30 32 34 36 38 40``, about 4 minutes). The rows from column 4,096
+on add ``--skip 4096``, and the shipped plant's row has ``--filter-list
+bessel:5:1.6 --noise converter``.
 
 .. list-table::
    :header-rows: 1
 
-   * - SNR
+   * - Float BER
      - 28 dB
      - 30 dB
      - 32 dB
@@ -695,7 +702,7 @@ and stays flat above 34 dB (12 sectors per point, ``interp_study.py
      - 36 dB
      - 38 dB
      - 40 dB
-   * - Float BER
+   * - Candidate, whole sector
      - 1.78e-3
      - 1.69e-3
      - 1.28e-3
@@ -703,7 +710,7 @@ and stays flat above 34 dB (12 sectors per point, ``interp_study.py
      - 1.16e-3
      - 9.84e-4
      - 9.74e-4
-
+CURVE_SKIP
 So the filter and the noise's place will not make the fixed-point loss a
 stable figure. The floor has to come down in the timing loop's pull-in at
 the start of a sector. ``make fxloss`` and this study meet it in every

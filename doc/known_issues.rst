@@ -87,11 +87,11 @@ Targets missed or not measured
        9.80e-4 at 40 dB in the two draws of ``make fxloss``). In the float
        model most of the floor comes from the timing loop's pull-in at 0.1%
        offset at the start of each sector. Leaving out the first 4,096
-       columns brings the float chain's 36 dB rate from 1.07e-3 to 7.32e-4
-       (``python3 dv/model/interp_study.py --split bessel:5:1.6 --jobs 2
-       --sectors 6 --snr 30 36``, with and without ``--skip 4096``).
-       Neither noise placed ahead of the filter nor any filter tried moves
-       the rate by more than about 20%, see the design notes. Conventional and SRTR sectors stay above 1% (1.7%
+       columns brings the float chain's 36 dB rate from 1.11e-3 to 8.01e-4
+       (``python3 dv/model/interp_study.py --split bessel:5:1.6 --noise
+       converter --jobs 2 --sectors 16 --snr 30 36``, with and without
+       ``--skip 4096``). Noise placed ahead of the filter and the filters
+       tried leave the whole-sector rate where it is, see the design notes. Conventional and SRTR sectors stay above 1% (1.7%
        to 2.4% and 1.2% to 3.3% from 24 to 40 dB), limited by the
        neighbouring tracks that their detectors treat as noise. At 40 dB
        one of the two conventional sectors of ``make fxloss`` loses lock in
