@@ -672,17 +672,17 @@ every sector left out of the count (``--skip 4096``) give:
      - 8.39e-5
 
 Over the whole sector the loop is the largest source on both plants, and
-taking the recovered instants away halves the rate at 30 dB. From column
-4,096 on the loop costs only a fifth to a quarter, and the whole chain at
-36 dB stays below 1e-3 on both plants. So the floor near 1e-3 comes from the
-pull-in at the start of each sector, and the candidate filter does not
+taking the recovered instants away roughly halves the rate at 30 dB. From
+column 4,096 on the loop costs only a fifth to a quarter, and the whole
+chain at 36 dB stays below 1e-3 on both plants. So the pull-in at the start
+of each sector lifts the floor to 1e-3, and the candidate filter does not
 change it. Over 16 sectors the two plants give the same whole-sector rates
 (1.61e-3 and 1.62e-3 at 30 dB). Only from column 4,096 on does the
 candidate come out lower at 36 dB (6.69e-4 against 8.01e-4). Its last row
-is higher than the shipped plant's, because at the same SNR the reader
-noise puts all of its power into the column band, where the converter noise
-puts five sixths of it, and the lower cutoff also takes some signal out of
-the band.
+is higher than the shipped plant's, which we put down to the noise
+definition and the cutoff. At the same SNR the reader noise puts all of its
+power into the column band, where the converter noise puts five sixths of
+it, and the lower cutoff also takes some signal out of the band.
 
 The candidate's whole chain crosses 1e-3 only near 38 dB and stays flat
 above 34 dB (12 sectors per point, ``python3 dv/model/interp_study.py
@@ -710,12 +710,31 @@ bessel:5:1.6 --noise converter``.
      - 1.16e-3
      - 9.84e-4
      - 9.74e-4
-CURVE_SKIP
-So the filter and the noise's place will not make the fixed-point loss a
-stable figure. The floor has to come down in the timing loop's pull-in at
-the start of a sector. ``make fxloss`` and this study meet it in every
+   * - Candidate, columns 4,096 on
+     - 1.26e-3
+     - 1.08e-3
+     - 9.63e-4
+     - 6.92e-4
+     - 6.61e-4
+     - 6.21e-4
+     - 6.37e-4
+   * - Shipped plant, columns 4,096 on
+     - 1.23e-3
+     - 1.02e-3
+     - 1.01e-3
+     - 7.09e-4
+     - 8.14e-4
+     - 7.05e-4
+     - 6.51e-4
+Without the pull-in both plants still level off, near 6.5e-4 from 34 dB
+up, so a crossing at 1e-3 would sit near 32 dB on a curve that is only a
+little steeper. What is left there is mostly what the column-centred plant
+takes away (aliasing and the interpolated noise), then the loop's
+tracking jitter and, least, the interpolator. So the filter and the
+noise's place will not make the fixed-point loss a stable figure. The
+pull-in has to go first. ``make fxloss`` and this study meet it in every
 sector, because each of their sectors starts a read with no learned
-frequency.
+frequency. After that the floor has to come down at the sampling itself.
 
 Equalizer and banks
 -------------------
