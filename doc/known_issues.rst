@@ -90,8 +90,10 @@ Targets missed or not measured
        columns brings the float chain's 36 dB rate from 1.11e-3 to 8.01e-4
        (``python3 dv/model/interp_study.py --split bessel:5:1.6 --noise
        converter --jobs 2 --sectors 16 --snr 30 36``, with and without
-       ``--skip 4096``). Noise placed ahead of the filter and the filters
-       tried leave the whole-sector rate where it is, see the design notes. Conventional and SRTR sectors stay above 1% (1.7%
+       ``--skip 4096``). Without the pull-in the float chain still levels
+       off near 6.5e-4 from 34 dB up. Noise placed ahead of the filter and
+       the filters tried leave the whole-sector rate where it is, see the
+       design notes. Conventional and SRTR sectors stay above 1% (1.7%
        to 2.4% and 1.2% to 3.3% from 24 to 40 dB), limited by the
        neighbouring tracks that their detectors treat as noise. At 40 dB
        one of the two conventional sectors of ``make fxloss`` loses lock in
