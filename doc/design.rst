@@ -726,12 +726,13 @@ bessel:5:1.6 --noise converter``.
      - 8.14e-4
      - 7.05e-4
      - 6.51e-4
+
 Without the pull-in both plants still level off, near 6.5e-4 from 34 dB
 up, so a crossing at 1e-3 would sit between 31 and 32 dB on a curve that
-is only a little steeper. What is left there is mostly what the column-centred plant
-takes away (aliasing and the interpolated noise), then the loop's
-tracking jitter and, least, the interpolator. So the filter and the
-noise's place will not make the fixed-point loss a stable figure. The
+is only a little steeper. What is left there is mostly what the
+column-centred plant takes away (aliasing and the interpolated noise), then
+the loop's tracking jitter and, least, the interpolator. So the filter and
+the noise's place will not make the fixed-point loss a stable figure. The
 pull-in has to go first. ``make fxloss`` and this study meet it in every
 sector, because each of their sectors starts a read with no learned
 frequency. The rest of the floor then lies in how the plant is sampled and
