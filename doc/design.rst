@@ -177,8 +177,9 @@ beside the bank tables as ``centred_sets``.
 
 The whole chain from ADC samples at +0.1% gives these bit error rates with
 the loop as it now stands (``make fxloss``, bit-exact model, float in
-parentheses). The dual-reader row has four 16,384-column sectors per point,
-the others two.
+parentheses). The dual-reader rows are the two draws of 16 sectors of
+16,384 columns per point that the target judges, the others have two
+sectors.
 
 .. list-table::
    :header-rows: 1
@@ -189,12 +190,18 @@ the others two.
      - 32 dB
      - 36 dB
      - 40 dB
-   * - Dual-reader
-     - 2.82e-3 (2.82e-3)
-     - 1.76e-3 (1.61e-3)
-     - 1.14e-3 (1.16e-3)
-     - 9.46e-4 (9.23e-4)
-     - 9.08e-4 (8.77e-4)
+   * - Dual-reader, sectors 0 to 15
+     - 2.75e-3 (2.70e-3)
+     - 1.44e-3 (1.41e-3)
+     - 1.14e-3 (1.14e-3)
+     - 9.96e-4 (9.59e-4)
+     - 8.89e-4 (8.64e-4)
+   * - Dual-reader, sectors 16 to 31
+     - 2.70e-3 (2.59e-3)
+     - 1.55e-3 (1.50e-3)
+     - 1.10e-3 (1.09e-3)
+     - 9.88e-4 (9.61e-4)
+     - 9.80e-4 (9.42e-4)
    * - SRTR
      - 3.25e-2 (3.29e-2)
      - 1.94e-2 (1.92e-2)
@@ -208,13 +215,12 @@ the others two.
      - 1.72e-2 (1.65e-2)
      - 2.42e-1 (2.42e-1)
 
-The dual-reader chain reaches 1e-3 near 34.6 dB in float and 34.8 dB fixed,
-a loss of 0.24 dB, and then levels off near 9e-4. On that flat end a few
-percent more errors on the fixed side move the crossing by a dB, so the
-figure depends on the sectors drawn. With eight sectors per point
-(``--chain-only --chain-sectors 8 --curve-modes``) the same row crosses at
-36.0 dB in float and 37.1 dB fixed, a loss of 1.06 dB, with the fixed side
-3% to 7% above the float side from 28 dB up. Conventional and SRTR mode stay
+The dual-reader chain levels off near 1e-3 from 32 dB up. The first draw
+crosses 1e-3 at 35.04 dB in float and 35.87 dB fixed, a loss of 0.83 dB,
+and the second at 34.72 dB and 35.53 dB, a loss of 0.81 dB. On that flat
+end a few percent more errors on the fixed side move the crossing by most
+of a dB, and the two fixed crossings lie 0.34 dB apart, so the target
+fails both its loss and its stability check. Conventional and SRTR mode stay
 above 1%, limited by the neighbouring tracks that their detectors treat as
 noise. At 40 dB one of the two conventional sectors loses lock in both
 models. From the sync mark on, its NCO step sits 0.1% to 0.14% above
@@ -468,6 +474,280 @@ Four carried 32,768-column sectors (conventional and dual-reader, +-0.1%,
 samples, so the loop moves by 0.1 of a sample and nothing is counted. Note that the loop follows the
 short way after a jump, so a jump of 0.55 of a bit and one of -0.45 give the
 same count, and only the first leaves the data one bit off.
+
+Noise ahead of the filter
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The testbench plant adds its noise at the converter, behind the filter. In
+a real front end the reader and preamplifier noise passes through the
+filter, and only the converter's rounding comes after it. The float plant
+can model that (``--noise reader`` in ``srdc_float.py`` and
+``interp_study.py``). The noise is then white ahead of the filter, with the
+power 10^(-SNR/10) of the unfiltered island peak in the band up to half the
+column rate, so a column-synchronous sampler behind an ideal low-pass at
+that frequency would see exactly the deviation 10^(-SNR/20). This keeps
+the convention of the final report "Design of Advanced Joint Signal
+Processing Scheme for Multi-head Multi-track Recording Channels in BPMR and
+other High Areal Density Recording Systems" (the paper "Study of Detectors
+with Noise Predictor for High Areal Density BPMR Systems", sections II and
+IV), which adds white Gaussian noise of deviation sigma to the bit-rate
+samples of the readback and defines SNR as 20 log10(Vp/sigma) with a
+readback peak Vp of 1. The specification and the testbench still place the
+noise at the converter.
+
+We swept filter type, order and cutoff against the column-rate Nyquist
+frequency (1.0 GHz in dual-reader mode) with the noise on either side. Each
+filter gets its own four-tap Farrow rows fitted to the band it passes and
+its own tables designed on its recovered lanes, and the timing loop is the
+shipped one. The runs use six 16,384-column dual-reader sectors at +0.1%
+(``python3 dv/model/interp_study.py --filters --jobs 2 --sectors 6``, with
+``--noise reader --snr 30``, ``--noise reader --snr 36`` and ``--noise
+converter --snr 30 36``, and the table's filters in ``--filter-list`` as
+``bessel:4:1.0`` and so on, 1.5 to 3 minutes each). A sector that loses
+lock is left out of its rate and noted. The noise gain is the deviation at
+the converter per unit of noise in the column-rate band.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Filter
+     - Reader noise, 30 dB
+     - Reader noise, 36 dB
+     - Converter noise, 30 dB
+     - Converter noise, 36 dB
+     - Noise gain
+     - Interpolation error
+   * - Bessel, order 3, 1.0 GHz
+     - 1.93e-3
+     - 1.09e-3
+     - 1.85e-3
+     - 1.14e-3
+     - 1.04
+     - 4.9 LSB²
+   * - Bessel, order 4, 1.0 GHz
+     - 1.89e-3
+     - 1.01e-3
+     - 1.93e-3
+     - 1.23e-3
+     - 1.02
+     - 4.8 LSB²
+   * - Bessel, order 5, 1.0 GHz
+     - 1.68e-3, one sector lost lock
+     - 1.05e-3
+     - 1.97e-3
+     - 1.22e-3
+     - 1.02
+     - 4.9 LSB²
+   * - Bessel, order 5, 1.2 GHz
+     - 1.75e-3, one sector lost lock
+     - not run
+     - not run
+     - not run
+     - 1.12
+     - 6.2 LSB²
+   * - Bessel, order 5, 1.6 GHz (shipped)
+     - 2.12e-3
+     - 1.15e-3
+     - 2.10e-3
+     - 1.07e-3
+     - 1.29
+     - 7.8 LSB²
+   * - Butterworth, order 3, 1.0 GHz
+     - 1.90e-3
+     - 1.11e-3
+     - 1.96e-3, one sector lost lock
+     - 1.17e-3
+     - 1.02
+     - 4.6 LSB²
+   * - Butterworth, order 5, 1.0 GHz
+     - 2.55e-3, one sector lost lock
+     - not run
+     - not run
+     - not run
+     - 1.01
+     - 4.2 LSB²
+   * - Butterworth, order 5, 1.2 GHz
+     - 1.91e-3
+     - 1.03e-3
+     - 1.74e-3
+     - 1.12e-3
+     - 1.10
+     - 7.0 LSB²
+
+Neither the place of the noise nor the filter moves the rates by more than
+about 20%, which six sectors cannot resolve. Moving the
+cutoff down to the column-rate Nyquist frequency lowers the interpolation
+error from 7.8 to 4.8 LSB² and keeps the reader noise at the converter
+close to its in-band value, but the rates at 36 dB stay near 1e-3. The
+lock losses happen in the float front end, so they belong to the shipped
+loop on that plant and not to its arithmetic, and the acquisition has to be
+judged again on any new plant.
+
+The candidate with the lowest rate at 36 dB is a fourth-order Bessel
+low-pass at 1.0 GHz with the noise at the reader. Its Farrow rows over ``z[m-1]`` to
+``z[m+2]`` are, in 1/64 (``interp_study.py --filters --filter-list
+bessel:4:1.0 --noise reader``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - ``z[m-1]``
+     - ``z[m]``
+     - ``z[m+1]``
+     - ``z[m+2]``
+   * - mu
+     - -41
+     - -10
+     - 62
+     - -19
+   * - mu²
+     - 62
+     - -110
+     - 59
+     - -4
+   * - mu³
+     - -22
+     - 56
+     - -57
+     - 23
+
+We split its floor the same way as above, removing one source after
+another on the same sectors and with the shipped timing loop (``python3
+dv/model/interp_study.py --split FILTER --jobs 2 --sectors 16 --snr 30
+36``, with ``bessel:4:1.0 --noise reader`` and ``bessel:5:1.6 --noise
+converter``, about 8 minutes each). Nothing was erased and no sector lost
+lock in these runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Float chain, each row on top of the one above
+     - Candidate, 30 dB
+     - Candidate, 36 dB
+     - Shipped plant, 30 dB
+     - Shipped plant, 36 dB
+   * - Whole chain, four-tap least-squares rows, tables on the recovered
+       lanes
+     - 1.61e-3
+     - 1.12e-3
+     - 1.62e-3
+     - 1.11e-3
+   * - Interpolator error removed (12-tap least-squares Farrow)
+     - 1.50e-3
+     - 1.00e-3
+     - 1.39e-3
+     - 1.07e-3
+   * - Loop jitter removed (same interpolator at the column centres)
+     - 8.01e-4
+     - 4.60e-4
+     - 8.18e-4
+     - 5.66e-4
+   * - Aliasing removed (plant at the column centres)
+     - 3.45e-4
+     - 1.70e-4
+     - 1.91e-4
+     - 8.20e-5
+
+Most of what the loop costs comes at the start of a sector, while it
+learns the 0.1% offset. The same runs with the first 4,096 data columns of
+every sector left out of the count (``--skip 4096``) give:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Float chain, columns 4,096 on
+     - Candidate, 30 dB
+     - Candidate, 36 dB
+     - Shipped plant, 30 dB
+     - Shipped plant, 36 dB
+   * - Whole chain
+     - 1.07e-3
+     - 6.69e-4
+     - 1.03e-3
+     - 8.01e-4
+   * - Interpolator error removed
+     - 9.77e-4
+     - 6.05e-4
+     - 9.36e-4
+     - 6.99e-4
+   * - Loop jitter removed
+     - 7.99e-4
+     - 4.48e-4
+     - 7.99e-4
+     - 5.44e-4
+   * - Aliasing removed
+     - 3.38e-4
+     - 1.68e-4
+     - 1.88e-4
+     - 8.39e-5
+
+Over the whole sector the loop is the largest source on both plants, and
+taking the recovered instants away roughly halves the rate at 30 dB. From
+column 4,096 on the loop costs only a fifth to a quarter, and the whole
+chain at 36 dB stays below 1e-3 on both plants. So the pull-in at the start
+of each sector lifts the floor to 1e-3, and the candidate filter does not
+change it. Over 16 sectors the two plants give the same whole-sector rates
+(1.61e-3 and 1.62e-3 at 30 dB). Only from column 4,096 on does the
+candidate come out lower at 36 dB (6.69e-4 against 8.01e-4). Its last row
+is higher than the shipped plant's, which we put down to the noise
+definition and the cutoff. At the same SNR the reader noise puts all of its
+power into the column band, where the converter noise puts five sixths of
+it, and the lower cutoff also takes some signal out of the band.
+
+The candidate's whole chain crosses 1e-3 only near 38 dB and stays flat
+above 34 dB (12 sectors per point, ``python3 dv/model/interp_study.py
+--filters --filter-list bessel:4:1.0 --noise reader --jobs 2 --sectors 12
+--snr 28 30 32 34 36 38 40``, about 4 minutes). The rows from column 4,096
+on add ``--skip 4096``, and the shipped plant's row has ``--filter-list
+bessel:5:1.6 --noise converter``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Float BER
+     - 28 dB
+     - 30 dB
+     - 32 dB
+     - 34 dB
+     - 36 dB
+     - 38 dB
+     - 40 dB
+   * - Candidate, whole sector
+     - 1.78e-3
+     - 1.69e-3
+     - 1.28e-3
+     - 1.07e-3
+     - 1.16e-3
+     - 9.84e-4
+     - 9.74e-4
+   * - Candidate, columns 4,096 on
+     - 1.26e-3
+     - 1.08e-3
+     - 9.63e-4
+     - 6.92e-4
+     - 6.61e-4
+     - 6.21e-4
+     - 6.37e-4
+   * - Shipped plant, columns 4,096 on
+     - 1.23e-3
+     - 1.02e-3
+     - 1.01e-3
+     - 7.09e-4
+     - 8.14e-4
+     - 7.05e-4
+     - 6.51e-4
+
+Without the pull-in both plants still level off, near 6.5e-4 from 34 dB
+up, so a crossing at 1e-3 would sit between 31 and 32 dB on a curve that
+is only a little steeper. What is left there is mostly what the
+column-centred plant takes away (aliasing and the interpolated noise), then
+the loop's tracking jitter and, least, the interpolator. So the filter and
+the noise's place will not make the fixed-point loss a stable figure. The
+pull-in has to go first. ``make fxloss`` and this study meet it in every
+sector, because each of their sectors starts a read with no learned
+frequency. The rest of the floor then lies in how the plant is sampled and
+in the loop's tracking.
 
 Equalizer and banks
 -------------------

@@ -2,11 +2,13 @@
 """Sources of the dual-reader whole-chain error floor, and the design of the Farrow rows."""
 
 import argparse
+import concurrent.futures
 import contextlib
 import pathlib
 import sys
 
 import numpy as np
+import scipy.signal
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
@@ -20,6 +22,8 @@ SAMPLES_PER_COLUMN = plant.ADC_RATE / plant.column_rate(MODE)
 FREQ_OFFSET = 0.001
 BANK = 1
 DESIGN_SEED = 5
+# Data columns at the start of a sector left out of the error count
+SKIP = 0
 DESIGN_COLUMNS = 60000
 STUDY_TRAIN_COLUMNS = 24000
 OLD_BL_SHIFT = 6
@@ -164,7 +168,8 @@ def lanes(case, snr, columns, rng, offset_nm=0.0):
     centres = (plant.PREAMBLE_LEN + 16 + np.arange(-model.EQ_HIST, columns)) * plant.BIT_PITCH
     if case["lanes"] == "plant":
         sigma = 10 ** (-snr / 20)
-        x = [plant.readback_at(islands, MODE, head, centres) + sigma * rng.standard_normal(len(centres)) for head in heads]
+        noise = [plant.plant_noise(len(centres), plant.BIT_PITCH, plant.column_rate(MODE), sigma, rng) for _ in heads]
+        x = [plant.readback_at(islands, MODE, head, centres) + n for head, n in zip(heads, noise)]
         x = np.clip(np.round(np.array(x) * plant.ADC_GAIN), *plant.ADC_RANGE)
         erase = (x[0] <= -128) | (x[0] >= 127) | (x[1] <= -128) | (x[1] >= 127)
         return x[0], x[1], erase, data
@@ -205,7 +210,9 @@ def case_tables(case):
 
 
 def chain_ber(case, entries, snr, sectors, columns):
-    errors = bits = erased_columns = 0
+    """BER and erased share of columns over the sectors that hold lock, and
+    how many sectors lost it."""
+    errors = bits = erased_columns = lost = 0
     for sector in range(sectors):
         rng = np.random.default_rng(2000 + 1000 * sector + int(10 * snr))
         x0, x1, erase, data = lanes(case, snr, columns, rng)
@@ -213,10 +220,26 @@ def chain_ber(case, entries, snr, sectors, columns):
         start = model.init_state(plant.SYNC_PATTERN, False)
         hard, _ = plant.detect_sector(x0, x1, erase, columns, MODE, entries, banks, start)
         erased = erase[model.EQ_HIST :]
-        errors += int(np.where(erased, 0, (hard[:, :2] != data.T).sum(axis=1)).sum())
+        counts = np.where(erased, 0, (hard[:, :2] != data.T).sum(axis=1))
+        counts[:SKIP] = 0
+        erased = erased[SKIP:]
+        if counts[: columns // 1024 * 1024].reshape(-1, 1024).sum(axis=1).max() > plant.LOCK_LOST * 2048:
+            lost += 1
+            continue
+        errors += int(counts.sum())
         bits += int(np.sum(~erased)) * 2
         erased_columns += int(np.sum(erased))
-    return errors / bits, erased_columns / (sectors * columns)
+    if not bits:
+        return float("nan"), float("nan"), lost
+    return errors / bits, erased_columns / ((columns - SKIP) * (sectors - lost)), lost
+
+
+def rate_text(snr, result, erasures=False):
+    ber, erased, lost = result
+    text = f"{snr:g} dB {ber:.2e}"
+    notes = [f"{erased:.2%} erased"] if erasures else []
+    notes += [f"{lost} lost lock"] if lost else []
+    return text + (f" ({', '.join(notes)})" if notes else "")
 
 
 def cases(ls12):
@@ -240,55 +263,132 @@ def cases(ls12):
     return steps
 
 
-def butterworth_poles():
-    omega = 2 * np.pi * plant.AAF_CUTOFF_GHZ
-    return omega * np.exp(1j * (np.pi / 2 + np.pi * (2 * np.arange(plant.AAF_ORDER) + 1) / (2 * plant.AAF_ORDER)))
+FILTERS = ["none", "butterworth:5:1.2", "butterworth:5:1.4", "bessel:5:0.9", "bessel:5:1.2", "bessel:5:1.6",
+           "bessel:5:2.0"]
 
 
-FILTERS = [("none", None, 0), ("butterworth", 1.2, 5), ("butterworth", 1.4, 5), ("bessel", 0.9, 5),
-           ("bessel", 1.2, 5), ("bessel", 1.6, 5), ("bessel", 2.0, 5)]
+def analog_poles(kind, order):
+    """Low-pass poles with the -3 dB point at 1 rad/s."""
+    if kind == "bessel":
+        return scipy.signal.bessel(order, 1, analog=True, norm="mag", output="zpk")[1]
+    if kind == "butterworth":
+        return scipy.signal.butter(order, 1, analog=True, output="zpk")[1]
+    raise ValueError(f"unknown filter {kind}")
+
+
+def use_plant(spec, noise, skip):
+    """Filter (kind:order:cutoff GHz, or none), noise place and skipped
+    columns for the rest of the process."""
+    global SKIP
+    SKIP = skip
+    plant.NOISE_AT = noise
+    plant._PULSES.clear()
+    if spec != "none":
+        kind, order, cutoff = spec.split(":")
+        poles = 2 * np.pi * float(cutoff) * analog_poles(kind, int(order))
+        plant.aaf_poles = lambda: poles
+
+
+def noise_gain():
+    """Noise at the converter per unit of noise in the column-rate band."""
+    if plant.NOISE_AT == "converter":
+        return 1.0
+    step = plant.BIT_PITCH / SAMPLES_PER_COLUMN / plant.NOISE_OVERSAMPLE
+    h, _ = plant.aaf_response(plant.column_rate(MODE), step)
+    return float(np.sqrt(plant.BIT_PITCH / step * np.sum(h**2)))
+
+
+def pooled(function, work, jobs):
+    if jobs > 1:
+        with concurrent.futures.ProcessPoolExecutor(max_workers=jobs) as pool:
+            return list(pool.map(function, work))
+    return [function(job) for job in work]
+
+
+def sweep_filter(job):
+    """Float whole-chain BER behind one filter, with its own least-squares
+    rows and tables designed on its own recovered lanes."""
+    spec, noise, skip, snrs, sectors, columns = job
+    use_plant(spec, noise, skip)
+    case = {"pulse": "none" if spec == "none" else "filter", "gain": plant.ADC_GAIN, "clip": True, "baseline": 0,
+            "lanes": "recovered", "tables": "recovered"}
+    with plant_variant(case):
+        case["rows"] = least_squares_farrow(4)
+        entries = case_tables(case)
+        rates = [chain_ber(case, entries, snr, sectors, columns) for snr in snrs]
+        power = interpolation_error(case["rows"])
+    return rates, power, case["rows"], noise_gain()
 
 
 def filter_sweep(args):
-    """Float whole chain behind each filter, with its own least-squares rows
-    and tables designed on its own recovered lanes."""
-    print(f"float whole chain per filter, {args.sectors} sectors of {args.columns} columns, gain "
-          f"{plant.ADC_GAIN}, bl_shift 0: BER and interpolation error power of the fitted rows")
-    for kind, cutoff, order in FILTERS:
-        plant._PULSES.clear()
-        poles = butterworth_poles if kind == "butterworth" else plant.aaf_poles
-        with swapped(plant, "AAF_CUTOFF_GHZ", cutoff or plant.AAF_CUTOFF_GHZ), swapped(plant, "AAF_ORDER", order or 5), \
-                swapped(plant, "aaf_poles", poles):
-            case = {"pulse": "filter" if cutoff else "none", "gain": plant.ADC_GAIN, "clip": True, "baseline": 0,
-                    "lanes": "recovered", "tables": "recovered"}
-            with plant_variant(case):
-                case["rows"] = least_squares_farrow(4)
-                entries = case_tables(case)
-                rates = [chain_ber(case, entries, snr, args.sectors, args.columns)[0] for snr in args.snr]
-                power = interpolation_error(case["rows"])
-        plant._PULSES.clear()
-        label = "no filter" if cutoff is None else f"{kind} order {order} at {cutoff} GHz"
-        text = ", ".join(f"{snr:g} dB {ber:.2e}" for snr, ber in zip(args.snr, rates))
-        print(f"  {label}: {text}, interpolation error {power:.1f} LSB^2", flush=True)
+    print(f"float whole chain per filter, noise at the {args.noise}, {args.sectors} sectors of {args.columns} columns, "
+          f"gain {plant.ADC_GAIN}, bl_shift 0: BER, interpolation error power of the fitted rows, noise at the "
+          "converter per unit of noise in the column-rate band, and the rows of mu, mu^2 and mu^3 in 1/64")
+    work = [(spec, args.noise, args.skip, args.snr, args.sectors, args.columns) for spec in args.filter_list]
+    for spec, (rates, power, rows, gain) in zip(args.filter_list, pooled(sweep_filter, work, args.jobs)):
+        text = ", ".join(rate_text(snr, result) for snr, result in zip(args.snr, rates))
+        table = " / ".join(" ".join(f"{int(v)}" for v in np.round(row * 64)) for row in rows[1:])
+        print(f"  {spec}: {text}, interpolation error {power:.1f} LSB^2, noise gain {gain:.2f}, rows {table}",
+              flush=True)
+
+
+def split_case(job):
+    spec, noise, skip, case, snrs, sectors, columns = job
+    use_plant(spec, noise, skip)
+    entries = case_tables(case)
+    return [chain_ber(case, entries, snr, sectors, columns) for snr in snrs]
+
+
+def floor_split(args):
+    """The floor's sources removed one after another behind one filter, on
+    the shipped timing loop."""
+    use_plant(args.split, args.noise, args.skip)
+    chain = {"pulse": "filter", "gain": plant.ADC_GAIN, "clip": True, "baseline": 0, "rows": least_squares_farrow(4),
+             "lanes": "recovered", "tables": "recovered"}
+    steps = [("whole chain, four-tap least-squares rows, tables on the recovered lanes", chain)]
+    steps.append(("interpolator error removed (12-tap least-squares Farrow)", dict(chain, rows=least_squares_farrow(12))))
+    steps.append(("loop jitter removed (interpolated at the column centres)", dict(steps[-1][1], lanes="centred")))
+    steps.append(("aliasing removed (plant at the column centres)", dict(steps[-1][1], lanes="plant")))
+    print(f"float whole chain behind {args.split}, noise at the {args.noise}, {args.sectors} sectors of "
+          f"{args.columns} columns, {FREQ_OFFSET:+.1%} offset, BER and erased share of columns")
+    work = [(args.split, args.noise, args.skip, case, args.snr, args.sectors, args.columns) for _, case in steps]
+    for (name, _), results in zip(steps, pooled(split_case, work, args.jobs)):
+        rates = ", ".join(rate_text(snr, result, True) for snr, result in zip(args.snr, results))
+        print(f"  {name}: {rates}", flush=True)
 
 
 def main(argv=None):
+    global SKIP
+
     parser = argparse.ArgumentParser(description="sources of the dual-reader whole-chain error floor")
     parser.add_argument("--design", action="store_true", help="print the four-tap Farrow rows in 1/64 and stop")
     parser.add_argument("--filters", action="store_true", help="compare filters ahead of the ADC and stop")
+    parser.add_argument("--filter-list", nargs="+", default=FILTERS, help="filters as kind:order:cutoff GHz, or none")
+    parser.add_argument("--split", metavar="FILTER", help="split the floor behind one filter and stop")
+    parser.add_argument("--noise", choices=["converter", "reader"], default="converter",
+                        help="where the plant's noise enters, behind or ahead of the filter")
+    parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--skip", type=int, default=SKIP, help="data columns at the sector start left out of the count")
     parser.add_argument("--snr", type=float, nargs="+", default=[22, 30])
     parser.add_argument("--sectors", type=int, default=2)
     parser.add_argument("--columns", type=int, default=16384)
     args = parser.parse_args(argv)
+    if args.noise == "reader" and (args.split == "none" or args.filters and "none" in args.filter_list):
+        parser.error("noise ahead of the filter needs a filter")
+    plant.NOISE_AT = args.noise
+    SKIP = args.skip
+    if args.split:
+        floor_split(args)
+        return 0
+    if args.filters:
+        filter_sweep(args)
+        return 0
 
     four = least_squares_farrow(4)
     if args.design:
         print("four-tap Farrow rows of mu, mu^2 and mu^3 over z[m-1] .. z[m+2], in 1/64:")
         for row in four[1:]:
             print("  " + " ".join(f"{int(v):4d}" for v in np.round(row * 64)))
-        return 0
-    if args.filters:
-        filter_sweep(args)
         return 0
 
     print("interpolation error power in LSB^2 at random fractions, dual-reader, gain "
@@ -307,7 +407,7 @@ def main(argv=None):
         with plant_variant(case):
             entries = case_tables(case)
             results = [chain_ber(case, entries, snr, args.sectors, args.columns) for snr in args.snr]
-        rates = ", ".join(f"{snr:g} dB {ber:.2e} ({erased:.2%} erased)" for snr, (ber, erased) in zip(args.snr, results))
+        rates = ", ".join(rate_text(snr, result, True) for snr, result in zip(args.snr, results))
         print(f"  {name}: {rates}", flush=True)
     return 0
 
