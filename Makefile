@@ -94,14 +94,15 @@ synth:
 	$(SYNTH_FLOW) synth
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl
 
-# Layout of each block that fits in memory, one at a time, outside CI. Each
-# entry is file list, top and the last stage (route, or cts where the block
-# is too large to route here). An engine, the FIR and the front end are past
-# what routes in 24 GB and are not listed.
+# Layout of each block, one at a time, outside CI. Each entry is file list,
+# top and the last stage: route, or grt for a block too large to route here.
+# A grt block is timed inside the global-route step, because its parasitics
+# come from the router's live guides.
 PNR_BLOCKS ?= srdc_frontend.f:srdc_ingress:route srdc_detector.f:srdc_reassembly:route \
 	srdc_detector.f:srdc_out_fifo:route srdc_sova.f:srdc_sova:route \
 	srdc_seqregs.f:srdc_sequencer:route srdc_offset_est.f:srdc_offset_est:route \
-	srdc_seqregs.f:srdc_regs:route srdc_eq2d.f:srdc_eq_lms:route
+	srdc_seqregs.f:srdc_regs:route srdc_eq2d.f:srdc_eq_lms:route \
+	srdc_engine.f:srdc_engine:grt
 PNR_CORES ?= 3
 PNR_FLOW = env TERM=xterm $(MAKE) -C build/pnr -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(PNR_CORES)
@@ -112,12 +113,17 @@ pnr:
 	status=0; \
 	for block in $(PNR_BLOCKS); do \
 	  list=$${block%%:*}; rest=$${block#*:}; top=$${rest%%:*}; stage=$${rest##*:}; \
-	  target=$$( [ $$stage = route ] && echo finish || echo cts ); \
 	  flow="$(PNR_FLOW) SRDC_FILELIST=$$list SRDC_TOP=$$top"; \
-	  $$flow $$target || status=1; \
-	  $$flow run SRDC_STAGE=$$stage RUN_SCRIPT=$(CURDIR)/syn/pnr_timing.tcl || status=1; \
+	  rm -f build/pnr/reports/asap7/$$top/base/srdc_signoff.rpt; \
+	  case $$stage in \
+	    route) $$flow finish && \
+	           $$flow run SRDC_STAGE=route RUN_SCRIPT=$(CURDIR)/syn/pnr_timing.tcl || status=1 ;; \
+	    grt) $$flow grt SRDC_STAGE=grt POST_GLOBAL_ROUTE_TCL=$(CURDIR)/syn/pnr_timing.tcl \
+	           || status=1 ;; \
+	    *) echo "$$block: unknown stage $$stage"; status=1 ;; \
+	  esac; \
 	done; \
-	$(PYTHON) syn/pnr_report.py build/pnr/reports/asap7 \
+	$(PYTHON) syn/pnr_report.py build/pnr \
 	  $(foreach block,$(PNR_BLOCKS),$(word 2,$(subst :, ,$(block))):$(word 3,$(subst :, ,$(block)))) \
 	  || status=1; \
 	exit $$status

@@ -36,19 +36,43 @@ foreach {group patterns input_max input_min output_max output_min} $port_budgets
   }
 }
 
-# Ports of a unit
-lassign $internal_budget input_max input_min output_max output_min
+set unit_inputs {}
 foreach port [all_inputs -no_clocks] {
   if { ![info exists claimed([get_full_name $port])] } {
-    set_input_delay -max $input_max -clock clk_i $port
-    set_input_delay -min $input_min -clock clk_i $port
+    lappend unit_inputs $port
   }
 }
+set unit_outputs {}
 foreach port [all_outputs] {
   if { ![info exists claimed([get_full_name $port])] } {
-    set_output_delay -max $output_max -clock clk_i $port
-    set_output_delay -min $output_min -clock clk_i $port
+    lappend unit_outputs $port
   }
+}
+
+# Inside the design a unit's ports are driven and loaded by flops on the same
+# balanced tree, so we time them from the clock as it reaches one of the
+# unit's own flops. Against the ideal edge at clk_i, port-fed endpoints would
+# miss hold by the whole insertion delay once the tree is built.
+set reference_pin {}
+foreach pin [all_registers -rise_clock clk_i -clock_pins] {
+  if { [string match *DFF* [get_property [get_cells -of_objects $pin] ref_name]] } {
+    set reference_pin $pin
+    break
+  }
+}
+if { [llength $unit_inputs] + [llength $unit_outputs] > 0 && $reference_pin == {} } {
+  error "no flop to time the unit's ports from"
+}
+
+# Ports of a unit
+lassign $internal_budget input_max input_min output_max output_min
+if { [llength $unit_inputs] > 0 } {
+  set_input_delay -max $input_max -clock clk_i -reference_pin $reference_pin $unit_inputs
+  set_input_delay -min $input_min -clock clk_i -reference_pin $reference_pin $unit_inputs
+}
+if { [llength $unit_outputs] > 0 } {
+  set_output_delay -max $output_max -clock clk_i -reference_pin $reference_pin $unit_outputs
+  set_output_delay -min $output_min -clock clk_i -reference_pin $reference_pin $unit_outputs
 }
 
 # Drive and load at every port

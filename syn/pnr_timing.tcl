@@ -1,94 +1,111 @@
 # Timing, area and power of a laid-out block at both corners
 
-source $::env(SCRIPTS_DIR)/load.tcl
-
 set stage $::env(SRDC_STAGE)
 if { $stage == "route" } {
+  source $::env(SCRIPTS_DIR)/load.tcl
   load_design 6_final.odb 6_final.sdc
   read_spef $::env(RESULTS_DIR)/6_final.spef
-} elseif { $stage == "cts" } {
-  load_design 4_cts.odb 4_cts.sdc
-  estimate_parasitics -placement
+} elseif { $stage == "grt" } {
+  # Sourced at the end of the flow's global-route step, with the design and
+  # its global-route parasitics already in memory
+  estimate_parasitics -global_routing
 } else {
   error "unknown stage $stage"
 }
-set_propagated_clock [all_clocks]
 
-set report_file $::env(REPORTS_DIR)/srdc_signoff.rpt
-set out [open $report_file w]
-puts $out "Design $::env(DESIGN_NAME) stage $stage"
+proc report_block { stage } {
+  set_propagated_clock [all_clocks]
 
-# Slack per corner
-foreach corner {WC BC} {
-  foreach {check min_max} {setup -max hold -min} {
-    set worst [worst_slack -corner $corner $min_max]
-    set total [total_negative_slack -corner $corner $min_max]
-    puts $out [format "Corner %s %s worst %.1f ps total %.1f ps" $corner $check $worst $total]
+  set report_file $::env(REPORTS_DIR)/srdc_signoff.rpt
+  set out [open $report_file w]
+  puts $out "Design $::env(DESIGN_NAME) stage $stage"
+
+  # Slack per corner
+  foreach corner {WC BC} {
+    foreach {check min_max} {setup -max hold -min} {
+      set worst [worst_slack -corner $corner $min_max]
+      set total [total_negative_slack -corner $corner $min_max]
+      puts $out [format "Corner %s %s worst %.1f ps total %.1f ps" $corner $check $worst $total]
+    }
   }
-}
 
-# Recovery and removal of the buffered reset, worst of both corners
-foreach {check min_max} {recovery max removal min} {
-  set paths [find_timing_paths -path_group asynchronous -path_delay $min_max]
-  if { [llength $paths] == 0 } {
-    error "no $check check found"
+  # Recovery and removal of the buffered reset, worst of both corners
+  foreach {check min_max} {recovery max removal min} {
+    set paths [find_timing_paths -path_group asynchronous -path_delay $min_max]
+    if { [llength $paths] == 0 } {
+      error "no $check check found"
+    }
+    puts $out [format "Reset %s worst %.1f ps" $check \
+      [sta::time_sta_ui [[lindex $paths 0] slack]]]
   }
-  puts $out [format "Reset %s worst %.1f ps" $check \
-    [sta::time_sta_ui [[lindex $paths 0] slack]]]
-}
-puts $out "Violating endpoints setup [sta::endpoint_violation_count max]\
-  hold [sta::endpoint_violation_count min]"
+  puts $out "Violating endpoints setup [sta::endpoint_violation_count max]\
+    hold [sta::endpoint_violation_count min]"
 
-# Nets without wires after routing
-set block [ord::get_db_block]
-if { $stage == "route" } {
-  set unrouted 0
-  foreach net [$block getNets] {
-    if { [$net getSigType] != "SIGNAL" || [$net getITermCount] + [$net getBTermCount] < 2 } {
+  # Nets without wires after routing
+  set block [ord::get_db_block]
+  if { $stage == "route" } {
+    set unrouted 0
+    foreach net [$block getNets] {
+      if { [$net getSigType] != "SIGNAL" || [$net getITermCount] + [$net getBTermCount] < 2 } {
+        continue
+      }
+      if { [$net getWire] == "NULL" } {
+        incr unrouted
+      }
+    }
+    puts $out "Unrouted nets $unrouted"
+  }
+
+  # Cells and area
+  set micron [$block getDbUnitsPerMicron]
+  set cell_count 0
+  set macro_count 0
+  set cell_area 0.0
+  foreach inst [$block getInsts] {
+    set master [$inst getMaster]
+    set type [$master getType]
+    if { [$master isFiller] || $type == "CORE_WELLTAP" || [string match "ENDCAP*" $type] } {
       continue
     }
-    if { [$net getWire] == "NULL" } {
-      incr unrouted
+    if { [$master isBlock] } {
+      incr macro_count
+    } else {
+      incr cell_count
     }
+    set cell_area [expr { $cell_area + double([$master getWidth]) * [$master getHeight] }]
   }
-  puts $out "Unrouted nets $unrouted"
-}
-
-# Cells and area
-set micron [$block getDbUnitsPerMicron]
-set cell_count 0
-set macro_count 0
-set cell_area 0.0
-foreach inst [$block getInsts] {
-  set master [$inst getMaster]
-  set type [$master getType]
-  if { [$master isFiller] || $type == "CORE_WELLTAP" || [string match "ENDCAP*" $type] } {
-    continue
-  }
-  if { [$master isBlock] } {
-    incr macro_count
-  } else {
-    incr cell_count
-  }
-  set cell_area [expr { $cell_area + double([$master getWidth]) * [$master getHeight] }]
-}
-set core [$block getCoreArea]
-set core_area [expr { double([$core dx]) * [$core dy] }]
-puts $out [format "Cells %d macros %d" $cell_count $macro_count]
-puts $out [format "Area %.1f um2 core %.1f um2 utilization %.1f %%" \
-  [expr { $cell_area / $micron / $micron }] [expr { $core_area / $micron / $micron }] \
-  [expr { 100.0 * $cell_area / $core_area }]]
-close $out
-
-# Power and worst paths
-foreach corner {WC BC} {
-  set out [open $report_file a]
-  puts $out "\nPower corner $corner"
+  set core [$block getCoreArea]
+  set core_area [expr { double([$core dx]) * [$core dy] }]
+  puts $out [format "Cells %d macros %d" $cell_count $macro_count]
+  puts $out [format "Area %.1f um2 core %.1f um2 utilization %.1f %%" \
+    [expr { $cell_area / $micron / $micron }] [expr { $core_area / $micron / $micron }] \
+    [expr { 100.0 * $cell_area / $core_area }]]
   close $out
-  report_power -corner $corner >> $report_file
+
+  # Power and worst paths
+  foreach corner {WC BC} {
+    set out [open $report_file a]
+    puts $out "\nPower corner $corner"
+    close $out
+    report_power -corner $corner >> $report_file
+  }
+  foreach corner {WC BC} {
+    report_checks -corner $corner -path_delay max -group_path_count 1 -digits 1 \
+      -fields {fanout} >> $report_file
+    report_checks -corner $corner -path_delay min -group_path_count 1 -digits 1 >> $report_file
+  }
 }
-foreach corner {WC BC} {
-  report_checks -corner $corner -path_delay max -group_path_count 1 -digits 1 \
-    -fields {fanout} >> $report_file
-  report_checks -corner $corner -path_delay min -group_path_count 1 -digits 1 >> $report_file
+
+# A failed report must not take the global-route result down with it, so the
+# error goes into the report, where pnr_report.py finds the lines missing.
+if { [catch { report_block $stage } message] } {
+  foreach channel [file channels file*] {
+    close $channel
+  }
+  set out [open $::env(REPORTS_DIR)/srdc_signoff.rpt a]
+  puts $out "Timing report failed: $message"
+  close $out
+  if { $stage != "grt" } {
+    error $message
+  }
 }
