@@ -102,7 +102,7 @@ PNR_BLOCKS ?= srdc_frontend.f:srdc_ingress:route srdc_detector.f:srdc_reassembly
 	srdc_detector.f:srdc_out_fifo:route srdc_sova.f:srdc_sova:route \
 	srdc_seqregs.f:srdc_sequencer:route srdc_offset_est.f:srdc_offset_est:route \
 	srdc_seqregs.f:srdc_regs:route srdc_eq2d.f:srdc_eq_lms:route \
-	srdc_engine.f:srdc_engine:grt
+	srdc_engine.f:srdc_engine:grt srdc_eq2d.f:srdc_eq_fir:grt srdc_frontend.f:srdc_frontend:grt
 PNR_CORES ?= 3
 PNR_FLOW = env TERM=xterm $(MAKE) -C build/pnr -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(PNR_CORES)

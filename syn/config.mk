@@ -42,6 +42,11 @@ SRDC_CTS_ARGS_srdc_out_fifo = -sink_clustering_enable -repair_clock_nets -dont_u
 ifneq ($(SRDC_CTS_ARGS_$(SRDC_TOP)),)
 export CTS_ARGS = $(SRDC_CTS_ARGS_$(SRDC_TOP))
 endif
+# Endpoint groups that the layout report times on their own, as group=pattern
+SRDC_ENDPOINTS_srdc_engine = acs_step=u_acs/pm_o* acs_step=u_acs/dec_o* \
+  acs_step=u_acs/dec_hot_q* acs_step=u_acs/l2_cur_q* candidates=u_acs/square_q*
+export SRDC_ENDPOINT_GROUPS = $(SRDC_ENDPOINTS_$(SRDC_TOP))
+
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55

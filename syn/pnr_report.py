@@ -111,6 +111,9 @@ def read_signoff(reports, stage):
         section = find(rf"^Power corner {corner}\n(?:.*\n)*?^Total +(?:\S+ +){{3}}(\S+)", text, name)
         result[f"power {corner}"] = float(section.group(1))
 
+    result["groups"] = re.findall(
+        r"^Group (\S+) corner (\S+) setup worst (\S+) ps endpoints (\d+)$", text, re.MULTILINE)
+
     if stage == "route":
         result["unrouted"] = int(find(r"^Unrouted nets (\d+)$", text, name).group(1))
         drc = reports / "5_route_drc.rpt"
@@ -150,6 +153,7 @@ def main():
     print("|" + " --- |" * len(header))
     status = 0
     notes = []
+    groups = []
     for block in args.blocks:
         top, stage = block.split(":")
         if stage not in NEEDED:
@@ -183,12 +187,16 @@ def main():
                str(result.get("drc", "-")), f"{result['power WC']:.3g}",
                f"{result['power BC']:.3g}", *cost]
         print("| " + " | ".join(row) + " |")
+        for group, corner, slack, count in result["groups"]:
+            groups.append(f"{top} {group} ({count} endpoints) setup {corner} {float(slack):.1f} ps")
         found = misses(result)
         if found:
             notes.append(f"{top}: " + ", ".join(found))
             status = max(status, 1)
     print("\nSlack is worst / total in ps, reset recovery and removal the worst of both corners.")
     print("Time is the sum of the flow's steps and peak memory that of its largest step.")
+    for group in groups:
+        print("Group " + group)
     for note in notes:
         print("Miss " + note)
     return status

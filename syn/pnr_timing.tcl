@@ -38,6 +38,27 @@ proc report_block { stage } {
     puts $out [format "Reset %s worst %.1f ps" $check \
       [sta::time_sta_ui [[lindex $paths 0] slack]]]
   }
+  # Endpoint groups named in the config, each with its worst setup slack
+  set groups [dict create]
+  set entries {}
+  if { [info exists ::env(SRDC_ENDPOINT_GROUPS)] } {
+    set entries $::env(SRDC_ENDPOINT_GROUPS)
+  }
+  foreach entry $entries {
+    lassign [split $entry =] group pattern
+    set pins [get_pins -quiet $pattern/D]
+    if { [llength $pins] == 0 } {
+      error "no endpoint matches $pattern"
+    }
+    dict lappend groups $group {*}$pins
+  }
+  dict for {group pins} $groups {
+    foreach corner {WC BC} {
+      set paths [find_timing_paths -to $pins -path_delay max -corner $corner]
+      puts $out [format "Group %s corner %s setup worst %.1f ps endpoints %d" $group $corner \
+        [sta::time_sta_ui [[lindex $paths 0] slack]] [llength $pins]]
+    }
+  }
   puts $out "Violating endpoints setup [sta::endpoint_violation_count max]\
     hold [sta::endpoint_violation_count min]"
 
@@ -88,6 +109,9 @@ proc report_block { stage } {
     puts $out "\nPower corner $corner"
     close $out
     report_power -corner $corner >> $report_file
+  }
+  dict for {group pins} $groups {
+    report_checks -to $pins -corner WC -path_delay max -digits 1 -fields {fanout} >> $report_file
   }
   foreach corner {WC BC} {
     report_checks -corner $corner -path_delay max -group_path_count 1 -digits 1 \
