@@ -786,17 +786,34 @@ stage) through the stock OpenROAD flow on ASAP7, one block at a time, from
 the SDC. The pre-placement timing script adds one exception, a false path
 from ``rst_ni``, because reset is still one unbuffered net there. Layout
 keeps reset in timing and checks recovery and removal on the buffered reset
-tree. After the last stage ``syn/pnr_timing.tcl`` times the block at both
-corners, with the extracted parasitics after routing or placement estimates
-after CTS, and ``syn/pnr_report.py`` prints slack, area, utilization,
-cells, router DRC violations and power per block. The script fails on a
-missing report or line and also when a block misses a figure.
+tree. A block whose last stage is ``route`` goes through detailed routing
+and is timed by ``syn/pnr_timing.tcl`` at both corners with the extracted
+parasitics. A block whose last stage is ``grt`` stops after global routing
+and is timed by the same script inside the global-route step, with the
+router's parasitics, because those are not kept in the database. The
+script also times the endpoint groups that ``syn/config.mk`` names for a
+block on their own (the engine's ACS step and candidate registers).
+``syn/pnr_report.py`` then prints, per block, the stage reached, slack,
+area, utilization, cells, router DRC violations, power, run time and the
+peak memory of the largest step. It fails on a missing report or line, and
+a block that stops short of its last stage or is not routed is a miss.
 
-About 60,000 cells route in the 24 GB of our build machines, so the whole
-top is never laid out in one piece. An engine cannot be brought under that
-by cutting it at its registers, because its ACS alone is 107,000 cells and
-its loop closes in one clock. The FIR and the front end are past the limit
-as well. The units that fit are laid out alone, smallest first.
+Ports of a unit
+~~~~~~~~~~~~~~~
+
+Inside the design, a port of one unit is driven or loaded by a flop of
+another unit on the same clock tree. When a unit is laid out alone, its
+ports are therefore timed from the clock as it arrives at one of the unit's
+own flops (``set_input_delay -reference_pin``), not from the ideal edge at
+``clk_i``. The 500 ps input and output budgets and the 60 ps and -50 ps
+hold budgets are unchanged, so before CTS nothing moves. After CTS a
+port-fed hold check sees the launch at the unit's insertion delay and the
+capture at the endpoint's, and the difference is the skew of the tree, as
+it will be in the top. We chose a reference pin rather than a virtual clock
+with a latency, because the insertion delay differs by about 100 ps between
+the corners and one latency cannot fit both. Ports that the interface
+specification budgets (``rst_ni``, the AFE, controller, AXI4-Stream and
+APB ports) stay on ``clk_i``, because in the top they are pins of the chip.
 
 The ingress (``make pnr PNR_BLOCKS=srdc_frontend.f:srdc_ingress:route``) goes
 through the whole flow. After routing it has every net routed and no router

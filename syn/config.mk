@@ -47,6 +47,14 @@ SRDC_ENDPOINTS_srdc_engine = acs_step=u_acs/pm_o* acs_step=u_acs/dec_o* \
   acs_step=u_acs/dec_hot_q* acs_step=u_acs/l2_cur_q* candidates=u_acs/square_q*
 export SRDC_ENDPOINT_GROUPS = $(SRDC_ENDPOINTS_$(SRDC_TOP))
 
+# The engine's ACS step misses by about 300 ps after placement whatever the
+# resizer does, and working through all of its failing endpoints takes hours,
+# so its setup repair stops after the worst 5% of them.
+SRDC_TNS_END_PERCENT_srdc_engine = 5
+ifneq ($(SRDC_TNS_END_PERCENT_$(SRDC_TOP)),)
+export TNS_END_PERCENT = $(SRDC_TNS_END_PERCENT_$(SRDC_TOP))
+endif
+
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
