@@ -55,6 +55,13 @@ ifneq ($(SRDC_TNS_END_PERCENT_$(SRDC_TOP)),)
 export TNS_END_PERCENT = $(SRDC_TNS_END_PERCENT_$(SRDC_TOP))
 endif
 
+# For the same reason the engine is not repaired again after global routing.
+# It is timed there with the router's parasitics as CTS left it.
+SRDC_SKIP_INCREMENTAL_REPAIR_srdc_engine = 1
+ifneq ($(SRDC_SKIP_INCREMENTAL_REPAIR_$(SRDC_TOP)),)
+export SKIP_INCREMENTAL_REPAIR = $(SRDC_SKIP_INCREMENTAL_REPAIR_$(SRDC_TOP))
+endif
+
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
