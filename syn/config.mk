@@ -47,19 +47,14 @@ SRDC_ENDPOINTS_srdc_engine = acs_step=u_acs/pm_o* acs_step=u_acs/dec_o* \
   acs_step=u_acs/dec_hot_q* acs_step=u_acs/l2_cur_q* candidates=u_acs/square_q*
 export SRDC_ENDPOINT_GROUPS = $(SRDC_ENDPOINTS_$(SRDC_TOP))
 
-# The engine's ACS step misses by about 300 ps after placement whatever the
-# resizer does, and working through all of its failing endpoints takes hours,
-# so its setup repair stops after the worst 5% of them.
-SRDC_TNS_END_PERCENT_srdc_engine = 5
-ifneq ($(SRDC_TNS_END_PERCENT_$(SRDC_TOP)),)
-export TNS_END_PERCENT = $(SRDC_TNS_END_PERCENT_$(SRDC_TOP))
-endif
-
-# For the same reason the engine is not repaired again after global routing.
-# It is timed there with the router's parasitics as CTS left it.
-SRDC_SKIP_INCREMENTAL_REPAIR_srdc_engine = 1
-ifneq ($(SRDC_SKIP_INCREMENTAL_REPAIR_$(SRDC_TOP)),)
-export SKIP_INCREMENTAL_REPAIR = $(SRDC_SKIP_INCREMENTAL_REPAIR_$(SRDC_TOP))
+# The engine's ACS step misses by about 300 ps after placement, and CTS
+# repair does not move that in the hour it spends on the failing endpoints,
+# so the engine is not repaired after CTS or global routing. It is timed
+# with the global-route parasitics as placement left it, hold included.
+SRDC_SKIP_REPAIR_srdc_engine = 1
+ifneq ($(SRDC_SKIP_REPAIR_$(SRDC_TOP)),)
+export SKIP_CTS_REPAIR_TIMING = 1
+export SKIP_INCREMENTAL_REPAIR = 1
 endif
 
 export CORE_ASPECT_RATIO = 1
