@@ -95,7 +95,8 @@ synth:
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl
 
 # Layout of each block, one at a time, outside CI. Each entry is file list,
-# top and the last stage: route, or grt for a block too large to route here.
+# top and the last stage: route, or grt or cts for a block too large to route
+# here.
 # A grt block is timed inside the global-route step, because its parasitics
 # come from the router's live guides.
 PNR_BLOCKS ?= srdc_frontend.f:srdc_ingress:route srdc_detector.f:srdc_reassembly:route \
@@ -117,7 +118,11 @@ pnr:
 	  rm -f build/pnr/reports/asap7/$$top/base/srdc_signoff.rpt; \
 	  case $$stage in \
 	    route) $$flow finish && \
-	           $$flow run SRDC_STAGE=route RUN_SCRIPT=$(CURDIR)/syn/pnr_timing.tcl || status=1 ;; \
+	           $$flow run SRDC_STAGE=route RUN_SCRIPT=$(CURDIR)/syn/pnr_timing.tcl RUN_LOG_NAME_STEM=timing_route \
+	           || status=1 ;; \
+	    cts) $$flow cts && \
+	         $$flow run SRDC_STAGE=cts RUN_SCRIPT=$(CURDIR)/syn/pnr_timing.tcl RUN_LOG_NAME_STEM=timing_cts \
+	         || status=1 ;; \
 	    grt) $$flow grt SRDC_STAGE=grt POST_GLOBAL_ROUTE_TCL=$(CURDIR)/syn/pnr_timing.tcl \
 	           || status=1 ;; \
 	    *) echo "$$block: unknown stage $$stage"; status=1 ;; \

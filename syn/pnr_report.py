@@ -24,7 +24,7 @@ STAGES = (
 )
 
 # Stage a block must reach for each last stage of PNR_BLOCKS
-NEEDED = {"grt": "grt", "route": "final"}
+NEEDED = {"cts": "cts", "grt": "grt", "route": "final"}
 
 
 class MissingReport(Exception):
@@ -143,7 +143,7 @@ def misses(result):
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("work", help="the flow's work folder, with results, logs and reports")
-    parser.add_argument("blocks", nargs="+", help="top:stage, stage grt or route")
+    parser.add_argument("blocks", nargs="+", help="top:stage, stage cts, grt or route")
     args = parser.parse_args()
 
     header = ("Block", "Last stage", "Reached", "Setup WC", "Hold WC", "Setup BC", "Hold BC",

@@ -5,6 +5,10 @@ if { $stage == "route" } {
   source $::env(SCRIPTS_DIR)/load.tcl
   load_design 6_final.odb 6_final.sdc
   read_spef $::env(RESULTS_DIR)/6_final.spef
+} elseif { $stage == "cts" } {
+  source $::env(SCRIPTS_DIR)/load.tcl
+  load_design 4_cts.odb 4_cts.sdc
+  estimate_parasitics -placement
 } elseif { $stage == "grt" } {
   # Sourced at the end of the flow's global-route step, with the design and
   # its global-route parasitics already in memory
