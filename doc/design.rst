@@ -815,73 +815,218 @@ the corners and one latency cannot fit both. Ports that the interface
 specification budgets (``rst_ni``, the AFE, controller, AXI4-Stream and
 APB ports) stay on ``clk_i``, because in the top they are pins of the chip.
 
-The ingress (``make pnr PNR_BLOCKS=srdc_frontend.f:srdc_ingress:route``) goes
-through the whole flow. After routing it has every net routed and no router
-DRC violation, and timed with the extracted parasitics and the buffered
-reset tree it gives the figures below.
+Results per unit
+~~~~~~~~~~~~~~~~
+
+Each table below comes from ``make pnr`` with ``PNR_BLOCKS`` set to that one
+block. Slack is the worst at each corner, WC the slow and BC the fast one.
+The ingress, reassembly, output FIFO, SOVA and sequencer runs were made
+before the ports were timed from a flop and have not been repeated, and
+their run time and peak memory were not recorded. The estimator
+(33,000 cells after synthesis), the registers (40,900), the LMS (about
+43,000), the FIR (138,900) and the front end (76,200) have not been laid
+out.
+
+The ingress (``make pnr PNR_BLOCKS=srdc_frontend.f:srdc_ingress:route``)
+goes through the whole flow with every net routed. Its routed netlist leaves
+reset with ``mark_o`` known when started from X in Icarus (``python3
+dv/gl/run_reset_x.py srdc_ingress <netlist>``).
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Slow corner
-     - Fast corner
+     - WC
+     - BC
+   * - Stage reached
+     - route
+     -
    * - Worst setup slack
      - 124.6 ps
      - 684.8 ps
    * - Worst hold slack
      - 16.7 ps
      - 23.9 ps
+   * - Reset recovery and removal
+     - 1,102.3 ps and 18.4 ps
+     -
+   * - Cells and utilization
+     - 8,472 in 1,072 um2, 41.4% of the core
+     -
+   * - Router DRC violations
+     - 0
+     -
    * - Power
      - 6.1 mW
      - 10.2 mW
 
-Reset recovery keeps 1,102.3 ps and removal 18.4 ps, the worst of both
-corners. It has 8,472 cells in 1,072 um2 (41.4% of a 2,590 um2 core). Its routed
-netlist leaves reset with ``mark_o`` known when started from X in Icarus
-(``python3 dv/gl/run_reset_x.py srdc_ingress <netlist>``). The synthesized
-SOVA netlist passes all seven cases of its unit testbench against the model
-(``python3 dv/sova/run_sova.py --netlist <netlist>``) and leaves reset with
-its done and overrun flags known in Icarus. The SOVA testbench also passes
-with the RAM wrappers built from the macro models (``--macros``). The reassembly
-(``make pnr PNR_BLOCKS=srdc_detector.f:srdc_reassembly:route``) also routes
-with no DRC violation, at 1,622 cells and 50.3% utilization, with 235.7 ps
-setup and 7.2 ps hold slack at the slow corner, 474.7 ps and 34.0 ps at the
-fast one, and 18.1 ps of reset removal.
+The reassembly (``make pnr PNR_BLOCKS=srdc_detector.f:srdc_reassembly:route``)
+also routes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - WC
+     - BC
+   * - Stage reached
+     - route
+     -
+   * - Worst setup slack
+     - 235.7 ps
+     - 474.7 ps
+   * - Worst hold slack
+     - 7.2 ps
+     - 34.0 ps
+   * - Reset removal
+     - 18.1 ps
+     -
+   * - Cells and utilization
+     - 1,622, 50.3% of the core
+     -
+   * - Router DRC violations
+     - 0
+     -
 
 The output FIFO (``make pnr PNR_BLOCKS=srdc_detector.f:srdc_out_fifo:route``)
-routes with every net routed and no DRC violation. Its six register-file
-macros leave the macro placer no tiling in a 40% core, so the block sets its
-own utilization of 30% in ``syn/config.mk``. Its clock tree is also built
-without dummy loads, because the macros and their halos fill the top of the
-core and the detailed placer finds no site within reach for the large dummy
-inverter that CTS puts there. It has 4,026 cells and 6 macros in 2,124 um2
-(31.6% of a 6,719 um2 core), with 513.5 ps setup and 21.5 ps hold slack at
-the slow corner, 851.9 ps and 10.3 ps at the fast one, and 42.7 ps of reset
-removal. Its routed netlist leaves reset with every control output known in
+routes with every net routed. Its six register-file macros leave the macro
+placer no tiling in a 40% core, so the block sets its own utilization of 30%
+in ``syn/config.mk``. Its clock tree is also built without dummy loads,
+because the macros and their halos fill the top of the core and the detailed
+placer finds no site within reach for the large dummy inverter that CTS puts
+there. Its routed netlist leaves reset with every control output known in
 Icarus (``python3 dv/gl/run_reset_x.py srdc_out_fifo <netlist>``).
 
-The SOVA is placed but stops in CTS. Its clock tree is 320 to 360 ps deep at
-the slow corner and 220 to 340 ps at the fast one, while a port of a unit laid
-out alone keeps the 60 ps minimum input delay, taken from the edge at the
-clock port. About 1,550 endpoints fed from ports then miss hold by up to 297
-ps, among them every bit of ``stp_row_i`` at the survivor macros and the
-reset, and hold repair stops at its limit of 3,557 buffers. In the whole
-design these ports are driven by registers on the same clock tree, so the miss
-belongs to the unit's constraints and not to its RTL. Setup is met with 246.0
-ps to spare at the slow corner after CTS, with placement parasitics. A few
-register paths into the output buffer's register file also miss hold, by 105
-ps at the fast corner, because the macro clock arrives late, and repair would
-normally cover those.
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - WC
+     - BC
+   * - Stage reached
+     - route
+     -
+   * - Worst setup slack
+     - 513.5 ps
+     - 851.9 ps
+   * - Worst hold slack
+     - 21.5 ps
+     - 10.3 ps
+   * - Reset removal
+     - 42.7 ps
+     -
+   * - Cells and utilization
+     - 4,026 and 6 macros in 2,124 um2, 31.6% of the core
+     -
+   * - Router DRC violations
+     - 0
+     -
+
+The SOVA was placed but stopped in CTS when its ports were still timed from
+the ideal edge at ``clk_i``. Its clock tree is 320 to 360 ps deep at the slow
+corner and 220 to 340 ps at the fast one, so about 1,550 port-fed endpoints
+(every bit of ``stp_row_i`` at the survivor macros among them) missed hold by
+up to 297 ps, and hold repair stopped at its limit of 3,557 buffers. Setup
+was met with 246.0 ps to spare at the slow corner after CTS, with placement
+parasitics. A few register paths into the output buffer's register file also
+missed hold, by 105 ps at the fast corner, because the macro clock arrives
+late, and repair would normally cover those. The SOVA has not been laid out
+again with its ports timed from a flop. Its synthesized netlist passes all
+seven cases of its unit testbench against the model (``python3
+dv/sova/run_sova.py --netlist <netlist>``) and leaves reset with its done and
+overrun flags known in Icarus. The SOVA testbench also passes with the RAM
+wrappers built from the macro models (``--macros``).
 
 The sequencer (``make pnr PNR_BLOCKS=srdc_seqregs.f:srdc_sequencer:route``)
-has been taken through CTS and global routing, but not yet through detailed
-routing. Hold repair in CTS clears 3,063 endpoints with 2,988 buffers (5.4% of
-its area). Timed after CTS with placement parasitics it has 34.0 ps setup and
-27.0 ps hold slack at the slow corner, 364.0 ps and 0.4 ps at the fast one,
-and 10.8 ps of reset removal, at 34,690 cells in 4,181 um2 (47.2%
-utilization). Its worst setup path runs from ``read_gate_i`` straight to
-``swap_take_o`` through the port budgets on both sides. Global routing has no
-overflow, and with its parasitics the flow finds 18.2 ps of setup slack at the
-slow corner and no hold violation. The estimator, registers and LMS (33,000,
-40,900 and about 43,000 cells after synthesis) have not been laid out yet.
+has been taken through CTS and global routing, but not through detailed
+routing. Hold repair in CTS cleared 3,063 endpoints with 2,988 buffers (5.4%
+of its area), most of them fed from ports timed from the ideal edge. Its
+worst setup path runs from ``read_gate_i`` straight to ``swap_take_o``
+through the port budgets on both sides. Global routing had no overflow, and
+with its parasitics the flow found 18.2 ps of setup slack at the slow corner
+and no hold violation. The table gives the figures after CTS with placement
+parasitics.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - WC
+     - BC
+   * - Stage reached
+     - grt
+     -
+   * - Worst setup slack
+     - 34.0 ps
+     - 364.0 ps
+   * - Worst hold slack
+     - 27.0 ps
+     - 0.4 ps
+   * - Reset removal
+     - 10.8 ps
+     -
+   * - Cells and utilization
+     - 34,690 in 4,181 um2, 47.2% of the core
+     -
+
+An engine fits in the 13 GB that layout has on our build machine. The
+engine (``make pnr PNR_BLOCKS=srdc_engine.f:srdc_engine:cts``) has been
+placed and given its clock tree, and it misses 600 MHz there. It has 190,134
+cells in 24,467 um2 (41.6% of a 58,852 um2 core), and its clock tree is 530
+to 630 ps deep at the slow corner. The flow's largest step (global
+placement) peaked at 2.9 GB, and up to CTS the whole layout job peaked at
+3.7 GB, measured on its memory group. Synthesis, floorplan, placement and CTS
+took 76 minutes with four threads. The table gives the figures after CTS,
+timed with placement parasitics and the propagated clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - WC
+     - BC
+   * - Stage reached
+     - cts
+     -
+   * - Worst setup slack (total)
+     - -393.7 ps (-188.8 ns, 711 endpoints)
+     - 480.5 ps
+   * - ACS step (672 endpoints)
+     - -393.7 ps
+     - 624.5 ps
+   * - Candidate stage (3,072 endpoints)
+     - -31.5 ps
+     - 764.4 ps
+   * - Worst hold slack, reset removal included
+     - -425.8 ps
+     - -285.1 ps
+   * - Worst hold slack between flops
+     - -2.2 ps
+     - -16.5 ps
+   * - Cells and utilization
+     - 190,134, 41.6% of the core
+     -
+
+The worst ACS path runs from a one-hot decision register (``dec_hot_q``)
+through the square select, the path-metric add, the compare, the select and
+the lag-two select into ``l2_cur_q``. Of its 2,025 ps, nine buffers that
+the resizer put in during placement take 598 ps, because the decision
+drives 18 loads and its select lines cross the ACS. The worst candidate path
+starts at the engine's control register (``ctl_q``) and fans out through
+four placement buffers to the lag-two select ahead of the subtract and the
+saturated square. Its launch clock arrives 66 ps later than its capture
+clock. The step-0 flag that limited the engine before placement is no
+longer the worst path.
+
+Setup repair in CTS was tried on this placement. It brought the ACS step
+from -393.7 ps to -314.1 ps in its first few hundred moves and then stayed
+there for 45 minutes of work on the worst 35 endpoints, so the engine
+now goes through CTS and global routing without repair (``syn/config.mk``).
+For the same reason hold is not repaired, and the hold figures above are
+the unrepaired ones. The removal misses come from ``rst_ni``, which is a pin
+of the chip and is therefore timed from the ideal edge at ``clk_i``. The
+ACS loop needs about 400 ps more, which placement repair cannot find. The
+decision registers should be duplicated per group of consumers, the 16
+state slices grouped so that a decision stays near its loads, or the
+candidate stage moved to the look-ahead form. None of these has been made.
+

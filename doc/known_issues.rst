@@ -19,24 +19,31 @@ Features not built or incomplete
        ``lms_en`` and ``DET.LMS_EN`` are both set, and no register sets the
        step.
    * - Layout
-     - ``make pnr`` lays out the units that fit in this machine's memory.
-       The ingress, the reassembly and the output FIFO are routed with no
-       DRC violation and positive setup, hold, recovery and removal slack at
-       both corners. The sequencer has been taken through clock tree and
-       global routing with positive slack (+18.2 ps setup after global
-       routing) but not through detailed routing. The SOVA stops in clock
-       tree synthesis: with the 60 ps minimum input delay of a unit laid out
-       alone and a clock tree 320 to 360 ps deep, about 1,550 port-fed
-       endpoints miss hold by up to 297 ps and hold repair runs out of
-       buffers. Timing unit ports against a virtual clock with the unit's
-       own insertion delay would fix that, and is not done. The estimator
-       (33,000 cells), the registers (40,900) and the LMS (about 43,000)
-       have not been laid out. An engine (186,400 cells, ACS 106,600, whose
-       loop closes in one clock so it cannot be split along a pipeline
-       register), the equalizer FIR (138,900) and the front end (75,600) are
-       past the 60,000 cells that route in 24 GB and have no layout. Only the
-       SOVA, ingress and output FIFO netlists have been started from X in
-       Icarus, and no netlist has run a top-level test.
+     - ``make pnr`` lays out one unit at a time and names the stage each
+       one reached. The ingress, the reassembly and the output FIFO are
+       routed with no DRC violation and positive setup, hold, recovery and
+       removal slack at both corners. An engine fits in the 13 GB that
+       layout has here (3.7 GB at most up to CTS) and has been taken through
+       placement and CTS, but its ACS step misses 600 MHz after placement:
+       -393.7 ps at the slow corner after CTS with placement parasitics, on
+       the path from ``dec_hot_q`` through the square select, add, compare
+       and lag-two select into ``l2_cur_q``, where nine placement buffers
+       take 598 ps. The candidate stage misses by 31.5 ps, from ``ctl_q``
+       into ``square_q``. CTS repair left the ACS step at -314.1 ps, so the
+       engine is taken on without repair and its hold (-16.5 ps between
+       flops, -425.8 ps of reset removal) is unrepaired. The engine's
+       decision registers per consumer group, a grouping of the state
+       slices and the look-ahead candidate stage have not been tried. Its
+       global routing was started but not finished in the session. The
+       ports of a unit laid out alone are now timed from one of its own
+       flops, which removes the port-fed hold misses that stopped the SOVA
+       in CTS, but the SOVA has not been laid out again with it. The
+       sequencer has not been taken through detailed routing. The
+       estimator, the registers, the LMS, the equalizer FIR and the front
+       end have not been laid out, because the engine took the session's
+       layout time. The routed units predate the new port timing. Only the SOVA, ingress
+       and output FIFO netlists have been started from X in Icarus, and no
+       netlist has run a top-level test.
 
 Targets missed or not measured
 ------------------------------

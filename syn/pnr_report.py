@@ -166,7 +166,7 @@ def main():
         reports = folder / "reports" / "asap7" / top / "base"
         reached = stage_reached(results) or "none"
         seconds, peak_kb = run_cost(logs)
-        cost = [f"{seconds / 60:.0f}", f"{peak_kb / 1024 / 1024:.1f}"]
+        cost = [f"{seconds / 60:.0f}", f"{peak_kb * 1024 / 1e9:.1f}"]
         if reached != NEEDED[stage]:
             row = [top, stage, reached, *["-"] * 13, *cost]
             print("| " + " | ".join(row) + " |")
