@@ -788,9 +788,11 @@ from ``rst_ni``, because reset is still one unbuffered net there. Layout
 keeps reset in timing and checks recovery and removal on the buffered reset
 tree. A block whose last stage is ``route`` goes through detailed routing
 and is timed by ``syn/pnr_timing.tcl`` at both corners with the extracted
-parasitics. A block whose last stage is ``grt`` stops after global routing
-and is timed by the same script inside the global-route step, with the
-router's parasitics, because those are not kept in the database. The
+parasitics. A block whose last stage is ``cts`` is timed after CTS with
+placement parasitics. A block whose last stage is ``grt`` stops after
+global routing and is timed by the same script inside the global-route
+step, with the router's parasitics, because those are not kept in the
+database. The
 script also times the endpoint groups that ``syn/config.mk`` names for a
 block on their own (the engine's ACS step and candidate registers).
 ``syn/pnr_report.py`` then prints, per block, the stage reached, slack,
