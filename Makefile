@@ -15,7 +15,7 @@ LINT_BUILDS := rtl/srdc.f:srdc_top rtl/srdc_engine.f:srdc_engine rtl/srdc_sova.f
 	rtl/srdc_eq2d.f:srdc_eq2d rtl/srdc_detector.f:srdc_detector rtl/srdc_frontend.f:srdc_frontend \
 	rtl/srdc_seqregs.f:srdc_sequencer rtl/srdc_seqregs.f:srdc_regs
 
-.PHONY: all lint test elab mutants formal coverage fxloss offset-study lms-study slip-study synth pnr \
+.PHONY: all lint test elab mutants formal coverage fxloss offset-study lms-study slip-study synth pnr pnr-ports \
 	test-model test-engine test-sova test-eq test-detector test-seqregs test-timing test-ingress test-counters \
 	test-offset test-top test-long clean
 
@@ -132,6 +132,15 @@ pnr:
 	  $(foreach block,$(PNR_BLOCKS),$(word 2,$(subst :, ,$(block))):$(word 3,$(subst :, ,$(block)))) \
 	  || status=1; \
 	exit $$status
+
+# Hold at the ports of each block of PNR_BLOCKS after CTS
+pnr-ports:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	for block in $(PNR_BLOCKS); do \
+	  list=$${block%%:*}; rest=$${block#*:}; top=$${rest%%:*}; \
+	  $(PNR_FLOW) SRDC_FILELIST=$$list SRDC_TOP=$$top run \
+	    RUN_SCRIPT=$(CURDIR)/syn/pnr_ports.tcl RUN_LOG_NAME_STEM=ports || exit 1; \
+	done
 
 fxloss:
 	$(PYTHON) dv/model/srdc_float.py

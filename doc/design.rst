@@ -817,6 +817,28 @@ the corners and one latency cannot fit both. Ports that the interface
 specification budgets (``rst_ni``, the AFE, controller, AXI4-Stream and
 APB ports) stay on ``clk_i``, because in the top they are pins of the chip.
 
+The engine shows the effect best, because its tree is 400 to 630 ps deep.
+After CTS and before any repair, ``make pnr-ports
+PNR_BLOCKS=srdc_engine.f:srdc_engine:cts`` finds the figures below. The
+last row times the same inputs from the ideal edge, as all unit ports were
+timed before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Worst hold slack
+     - WC
+     - BC
+   * - Inputs, from the reference flop
+     - 57.9 ps
+     - 49.0 ps
+   * - Outputs, to the reference flop
+     - 63.8 ps
+     - -4.3 ps
+   * - Inputs, from the ideal edge
+     - -510.4 ps
+     - -347.0 ps
+
 Results per unit
 ~~~~~~~~~~~~~~~~
 

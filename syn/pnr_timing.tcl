@@ -63,20 +63,6 @@ proc report_block { stage } {
         [sta::time_sta_ui [[lindex $paths 0] slack]] [llength $pins]]
     }
   }
-  # Hold at the ports, reset apart
-  set inputs {}
-  foreach port [all_inputs -no_clocks] {
-    if { [get_full_name $port] != "rst_ni" } {
-      lappend inputs $port
-    }
-  }
-  foreach corner {WC BC} {
-    set input_paths [find_timing_paths -from $inputs -path_delay min -corner $corner]
-    set output_paths [find_timing_paths -to [all_outputs] -path_delay min -corner $corner]
-    puts $out [format "Ports corner %s input hold worst %.1f ps output hold worst %.1f ps" \
-      $corner [sta::time_sta_ui [[lindex $input_paths 0] slack]] \
-      [sta::time_sta_ui [[lindex $output_paths 0] slack]]]
-  }
   puts $out "Violating endpoints setup [sta::endpoint_violation_count max]\
     hold [sta::endpoint_violation_count min]"
 
