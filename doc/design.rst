@@ -817,8 +817,8 @@ the corners and one latency cannot fit both. Ports that the interface
 specification budgets (``rst_ni``, the AFE, controller, AXI4-Stream and
 APB ports) stay on ``clk_i``, because in the top they are pins of the chip.
 
-The engine shows the effect best, because its tree is 400 to 630 ps deep.
-After CTS and before any repair, ``make pnr-ports
+The engine shows the effect best, because its tree is 360 to 630 ps deep
+at the slow corner. After CTS and before any repair, ``make pnr-ports
 PNR_BLOCKS=srdc_engine.f:srdc_engine:cts`` finds the figures below. The
 last row times the same inputs from the ideal edge, as all unit ports were
 timed before.
@@ -996,7 +996,7 @@ parasitics.
 An engine fits in the 13 GB that layout has on our build machine. The
 engine (``make pnr PNR_BLOCKS=srdc_engine.f:srdc_engine:cts``) has been
 placed and given its clock tree, and it misses 600 MHz there. It has 190,134
-cells in 24,467 um2 (41.6% of a 58,852 um2 core), and its clock tree is 530
+cells in 24,467 um2 (41.6% of a 58,852 um2 core), and its clock tree is 360
 to 630 ps deep at the slow corner. The flow's largest step (global
 placement) peaked at 2.9 GB, and up to CTS the whole layout job peaked at
 3.7 GB, measured on its memory group. Synthesis, floorplan, placement and CTS

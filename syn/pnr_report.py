@@ -114,10 +114,6 @@ def read_signoff(reports, stage):
     result["groups"] = re.findall(
         r"^Group (\S+) corner (\S+) setup worst (\S+) ps endpoints (\d+)$", text, re.MULTILINE)
 
-    result["ports"] = re.findall(
-        r"^Ports corner (\S+) input hold worst (\S+) ps output hold worst (\S+) ps$",
-        text, re.MULTILINE)
-
     if stage == "route":
         result["unrouted"] = int(find(r"^Unrouted nets (\d+)$", text, name).group(1))
         drc = reports / "5_route_drc.rpt"
@@ -193,9 +189,6 @@ def main():
         print("| " + " | ".join(row) + " |")
         for group, corner, slack, count in result["groups"]:
             groups.append(f"{top} {group} ({count} endpoints) setup {corner} {float(slack):.1f} ps")
-        for corner, inputs, outputs in result["ports"]:
-            groups.append(f"{top} ports hold {corner} inputs {float(inputs):.1f} ps"
-                          f" outputs {float(outputs):.1f} ps")
         found = misses(result)
         if found:
             notes.append(f"{top}: " + ", ".join(found))
