@@ -994,62 +994,74 @@ parasitics.
      -
 
 An engine fits in the 13 GB that layout has on our build machine. The
-engine (``make pnr PNR_BLOCKS=srdc_engine.f:srdc_engine:cts``) has been
-placed and given its clock tree, and it misses 600 MHz there. It has 190,134
-cells in 24,467 um2 (41.6% of a 58,852 um2 core), and its clock tree is 360
-to 630 ps deep at the slow corner. The flow's largest step (global
-placement) peaked at 2.9 GB, and up to CTS the whole layout job peaked at
-3.7 GB, measured on its memory group. Synthesis, floorplan, placement and CTS
-took 76 minutes with four threads. The table gives the figures after CTS,
-timed with placement parasitics and the propagated clock.
+engine (``make pnr PNR_BLOCKS=srdc_engine.f:srdc_engine:grt``) has been
+taken through placement, CTS and global routing, and it misses 600 MHz.
+It has 190,134 cells in 24,467 um2 (41.6% of a 58,852 um2 core), and its
+clock tree is 360 to 630 ps deep at the slow corner. Global routing has no
+overflow. The flow's largest step (global routing) peaked at 4.6 GB.
+Synthesis, floorplan, placement and CTS took 76 minutes with four threads,
+and global routing with its pin access another 35 minutes. The
+table gives the figures after global routing with the router's parasitics,
+and after CTS with placement parasitics (``make pnr
+PNR_BLOCKS=srdc_engine.f:srdc_engine:cts``).
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - WC
-     - BC
-   * - Stage reached
-     - cts
-     -
-   * - Worst setup slack (total)
-     - -393.7 ps (-188.8 ns, 711 endpoints)
+     - WC after grt
+     - BC after grt
+     - WC after CTS
+     - BC after CTS
+   * - Worst setup slack
+     - -432.1 ps
+     - 425.0 ps
+     - -393.7 ps
      - 480.5 ps
+   * - Total negative setup slack
+     - -221.5 ns
+     - 0
+     - -188.8 ns
+     - 0
    * - ACS step (672 endpoints)
+     - -432.1 ps
+     - 589.4 ps
      - -393.7 ps
      - 624.5 ps
    * - Candidate stage (3,072 endpoints)
+     - -75.4 ps
+     - 742.8 ps
      - -31.5 ps
      - 764.4 ps
    * - Worst hold slack, reset removal included
+     - -309.7 ps
+     - -175.8 ps
      - -425.8 ps
      - -285.1 ps
-   * - Worst hold slack between flops
-     - -2.2 ps
-     - -16.5 ps
-   * - Cells and utilization
-     - 190,134, 41.6% of the core
-     -
 
-The worst ACS path runs from a one-hot decision register (``dec_hot_q``)
-through the square select, the path-metric add, the compare, the select and
+After CTS the worst ACS path runs from a one-hot decision register
+(``dec_hot_q``) through the square select, the path-metric add, the compare, the select and
 the lag-two select into ``l2_cur_q``. Of its 2,025 ps, nine buffers that
 the resizer put in during placement take 598 ps, because the decision
 drives 18 loads and its select lines cross the ACS. The worst candidate path
 starts at the engine's control register (``ctl_q``) and fans out through
 four placement buffers to the lag-two select ahead of the subtract and the
 saturated square. Its launch clock arrives 66 ps later than its capture
-clock. The step-0 flag that limited the engine before placement is no
-longer the worst path.
+clock. After global routing the worst ACS path starts instead at a control
+flag of the engine (``ctl_q``), whose placement buffer tree (fanouts of 34
+and 10) feeds the path-metric add and compare into ``pm_o``, again with
+nine placement buffers.
 
 Setup repair in CTS was tried on this placement. It brought the ACS step
-from -393.7 ps to -314.1 ps in its first few hundred moves and then stayed
-there for 45 minutes of work on the worst 35 endpoints, so the engine
+from -393.7 ps to -314.1 ps in its first few hundred moves and then did not
+move it in 45 minutes of further work (25 minutes on all 711 failing
+endpoints, and in a second try 20 minutes on the worst 35), so the engine
 now goes through CTS and global routing without repair (``syn/config.mk``).
 For the same reason hold is not repaired, and the hold figures above are
 the unrepaired ones. The removal misses come from ``rst_ni``, which is a pin
 of the chip and is therefore timed from the ideal edge at ``clk_i``. The
-ACS loop needs about 400 ps more, which placement repair cannot find. The
+ACS loop needs about 430 ps more after global routing, which the resizer
+cannot find. The
 decision registers should be duplicated per group of consumers, the 16
 state slices grouped so that a decision stays near its loads, or the
 candidate stage moved to the look-ahead form. None of these has been made.

@@ -23,26 +23,27 @@ Features not built or incomplete
        one reached. The ingress, the reassembly and the output FIFO are
        routed with no DRC violation and positive setup, hold, recovery and
        removal slack at both corners. An engine fits in the 13 GB that
-       layout has here (3.7 GB at most up to CTS) and has been taken through
-       placement and CTS, but its ACS step misses 600 MHz after placement:
-       -393.7 ps at the slow corner after CTS with placement parasitics, on
-       the path from ``dec_hot_q`` through the square select, add, compare
-       and lag-two select into ``l2_cur_q``, where nine placement buffers
-       take 598 ps. The candidate stage misses by 31.5 ps, from ``ctl_q``
-       into ``square_q``. CTS repair left the ACS step at -314.1 ps, so the
-       engine is taken on without repair and its hold (-16.5 ps between
-       flops, -425.8 ps of reset removal) is unrepaired. The engine's
-       decision registers per consumer group, a grouping of the state
-       slices and the look-ahead candidate stage have not been tried. Its
-       global routing was started but not finished in the session. The
-       ports of a unit laid out alone are now timed from one of its own
-       flops, which removes the port-fed hold misses that stopped the SOVA
-       in CTS, but the SOVA has not been laid out again with it. The
-       sequencer has not been taken through detailed routing. The
-       estimator, the registers, the LMS, the equalizer FIR and the front
-       end have not been laid out, because the engine took the session's
-       layout time. The routed units predate the new port timing. Only the SOVA, ingress
-       and output FIFO netlists have been started from X in Icarus, and no
+       layout has here (4.6 GB in global routing) and has been taken
+       through placement, CTS and global routing, but its ACS step misses
+       600 MHz with real wires: -432.1 ps at the slow corner after global
+       routing, from a control flag (``ctl_q``) into ``pm_o``, and -393.7 ps
+       after CTS, from ``dec_hot_q`` through the square select, add, compare
+       and lag-two select into ``l2_cur_q``. Both paths carry nine
+       placement buffers (598 ps on the second). The candidate stage misses
+       by 75.4 ps, from ``ctl_q`` into ``square_q``. CTS repair left the ACS
+       step at -314.1 ps, so the engine is taken on without repair and its
+       hold (-309.7 ps at the slow corner, reset removal included) is
+       unrepaired. The engine's decision registers per consumer group, a
+       grouping of the state slices and the look-ahead candidate stage have
+       not been tried. The ports of a unit laid out alone are now timed
+       from one of its own flops, which removes the port-fed hold misses
+       that stopped the SOVA in CTS, but the SOVA has not been laid out
+       again with it. The sequencer has not been taken through detailed
+       routing. The estimator, the registers, the LMS, the equalizer FIR
+       and the front end have not been laid out, because the engine took
+       the session's layout time. The routed units predate the new port
+       timing. Only the SOVA, ingress and output FIFO netlists have been
+       started from X in Icarus, and no
        netlist has run a top-level test.
 
 Targets missed or not measured
