@@ -954,8 +954,13 @@ up to 297 ps, and hold repair stopped at its limit of 3,557 buffers. Setup
 was met with 246.0 ps to spare at the slow corner after CTS, with placement
 parasitics. A few register paths into the output buffer's register file also
 missed hold, by 105 ps at the fast corner, because the macro clock arrives
-late, and repair would normally cover those. The SOVA has not been laid out
-again with its ports timed from a flop. Its synthesized netlist passes all
+late, and repair would normally cover those. With its ports timed from a
+flop, the SOVA (``make pnr PNR_BLOCKS=srdc_sova.f:srdc_sova:route``) now
+passes CTS. Hold repair there found 622 endpoints and inserted 1,392
+buffers, after which CTS reports no hold violation and 246.0 ps of setup
+slack at the slow corner with placement parasitics. The run was stopped in
+global routing for lack of session time, after 8 minutes and 0.8 GB at its
+largest step, so the SOVA has no routed figures yet. Its synthesized netlist passes all
 seven cases of its unit testbench against the model (``python3
 dv/sova/run_sova.py --netlist <netlist>``) and leaves reset with its done and
 overrun flags known in Icarus. The SOVA testbench also passes with the RAM

@@ -37,8 +37,9 @@ Features not built or incomplete
        grouping of the state slices and the look-ahead candidate stage have
        not been tried. The ports of a unit laid out alone are now timed
        from one of its own flops, which removes the port-fed hold misses
-       that stopped the SOVA in CTS, but the SOVA has not been laid out
-       again with it. The sequencer has not been taken through detailed
+       that stopped the SOVA in CTS. The SOVA now passes CTS with no hold
+       violation (1,392 hold buffers), but its run was stopped in global
+       routing at the end of the session. The sequencer has not been taken through detailed
        routing. The estimator, the registers, the LMS, the equalizer FIR
        and the front end have not been laid out, because the engine took
        the session's layout time. The routed units predate the new port
