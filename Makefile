@@ -15,7 +15,7 @@ LINT_BUILDS := rtl/srdc.f:srdc_top rtl/srdc_engine.f:srdc_engine rtl/srdc_sova.f
 	rtl/srdc_eq2d.f:srdc_eq2d rtl/srdc_detector.f:srdc_detector rtl/srdc_frontend.f:srdc_frontend \
 	rtl/srdc_seqregs.f:srdc_sequencer rtl/srdc_seqregs.f:srdc_regs
 
-.PHONY: all lint test elab mutants formal coverage fxloss offset-study lms-study slip-study synth pnr gl \
+.PHONY: all lint test elab mutants formal coverage fxloss offset-study lms-study slip-study synth pnr pnr-ports gl \
 	test-model test-engine test-sova test-eq test-detector test-seqregs test-timing test-ingress test-counters \
 	test-offset test-top test-long clean
 
@@ -94,14 +94,16 @@ synth:
 	$(SYNTH_FLOW) synth
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl
 
-# Layout of each block that fits in memory, one at a time, outside CI. Each
-# entry is file list, top and the last stage (route, or cts where the block
-# is too large to route here). An engine, the FIR and the front end are past
-# what routes in 24 GB and are not listed.
+# Layout of each block, one at a time, outside CI. Each entry is file list,
+# top and the last stage: route, or grt or cts for a block too large to route
+# here.
+# A grt block is timed inside the global-route step, because its parasitics
+# come from the router's live guides.
 PNR_BLOCKS ?= srdc_frontend.f:srdc_ingress:route srdc_detector.f:srdc_reassembly:route \
 	srdc_detector.f:srdc_out_fifo:route srdc_sova.f:srdc_sova:route \
 	srdc_seqregs.f:srdc_sequencer:route srdc_offset_est.f:srdc_offset_est:route \
-	srdc_seqregs.f:srdc_regs:route srdc_eq2d.f:srdc_eq_lms:route
+	srdc_seqregs.f:srdc_regs:route srdc_eq2d.f:srdc_eq_lms:route \
+	srdc_engine.f:srdc_engine:grt srdc_eq2d.f:srdc_eq_fir:grt srdc_frontend.f:srdc_frontend:grt
 PNR_CORES ?= 3
 PNR_FLOW = env TERM=xterm $(MAKE) -C build/pnr -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(PNR_CORES)
@@ -112,15 +114,33 @@ pnr:
 	status=0; \
 	for block in $(PNR_BLOCKS); do \
 	  list=$${block%%:*}; rest=$${block#*:}; top=$${rest%%:*}; stage=$${rest##*:}; \
-	  target=$$( [ $$stage = route ] && echo finish || echo cts ); \
 	  flow="$(PNR_FLOW) SRDC_FILELIST=$$list SRDC_TOP=$$top"; \
-	  $$flow $$target || status=1; \
-	  $$flow run SRDC_STAGE=$$stage RUN_SCRIPT=$(CURDIR)/syn/pnr_timing.tcl || status=1; \
+	  rm -f build/pnr/reports/asap7/$$top/base/srdc_signoff.rpt; \
+	  case $$stage in \
+	    route) $$flow finish && \
+	           $$flow run SRDC_STAGE=route RUN_SCRIPT=$(CURDIR)/syn/pnr_timing.tcl RUN_LOG_NAME_STEM=timing_route \
+	           || status=1 ;; \
+	    cts) $$flow cts && \
+	         $$flow run SRDC_STAGE=cts RUN_SCRIPT=$(CURDIR)/syn/pnr_timing.tcl RUN_LOG_NAME_STEM=timing_cts \
+	         || status=1 ;; \
+	    grt) $$flow grt SRDC_STAGE=grt POST_GLOBAL_ROUTE_TCL=$(CURDIR)/syn/pnr_timing.tcl \
+	           || status=1 ;; \
+	    *) echo "$$block: unknown stage $$stage"; status=1 ;; \
+	  esac; \
 	done; \
-	$(PYTHON) syn/pnr_report.py build/pnr/reports/asap7 \
+	$(PYTHON) syn/pnr_report.py build/pnr \
 	  $(foreach block,$(PNR_BLOCKS),$(word 2,$(subst :, ,$(block))):$(word 3,$(subst :, ,$(block)))) \
 	  || status=1; \
 	exit $$status
+
+# Hold at the ports of each block of PNR_BLOCKS after CTS
+pnr-ports:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	for block in $(PNR_BLOCKS); do \
+	  list=$${block%%:*}; rest=$${block#*:}; top=$${rest%%:*}; \
+	  $(PNR_FLOW) SRDC_FILELIST=$$list SRDC_TOP=$$top run \
+	    RUN_SCRIPT=$(CURDIR)/syn/pnr_ports.tcl RUN_LOG_NAME_STEM=ports || exit 1; \
+	done
 
 # Each unit's netlist from X in Icarus and in place of its RTL in one top-level test, outside
 # CI. GL_UNITS picks units by top name.

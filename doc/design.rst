@@ -1591,94 +1591,298 @@ stage) through the stock OpenROAD flow on ASAP7, one block at a time, from
 the SDC. The pre-placement timing script adds one exception, a false path
 from ``rst_ni``, because reset is still one unbuffered net there. Layout
 keeps reset in timing and checks recovery and removal on the buffered reset
-tree. After the last stage ``syn/pnr_timing.tcl`` times the block at both
-corners, with the extracted parasitics after routing or placement estimates
-after CTS, and ``syn/pnr_report.py`` prints slack, area, utilization,
-cells, router DRC violations and power per block. The script fails on a
-missing report or line and also when a block misses a figure.
+tree. A block whose last stage is ``route`` goes through detailed routing
+and is timed by ``syn/pnr_timing.tcl`` at both corners with the extracted
+parasitics. A block whose last stage is ``cts`` is timed after CTS with
+placement parasitics. A block whose last stage is ``grt`` stops after
+global routing and is timed by the same script inside the global-route
+step, with the router's parasitics, because those are not kept in the
+database. The
+script also times the endpoint groups that ``syn/config.mk`` names for a
+block on their own (the engine's ACS step and candidate registers).
+``syn/pnr_report.py`` then prints, per block, the stage reached, slack,
+area, utilization, cells, router DRC violations, power, run time and the
+peak memory of the largest step. It fails on a missing report or line, and
+a block that stops short of its last stage or is not routed is a miss.
 
-About 60,000 cells route in the 24 GB of our build machines, so the whole
-top is never laid out in one piece. An engine cannot be brought under that
-by cutting it at its registers, because its ACS alone is 107,000 cells and
-its loop closes in one clock. The FIR and the front end are past the limit
-as well. The units that fit are laid out alone, smallest first.
+Ports of a unit
+~~~~~~~~~~~~~~~
 
-The ingress (``make pnr PNR_BLOCKS=srdc_frontend.f:srdc_ingress:route``) goes
-through the whole flow. After routing it has every net routed and no router
-DRC violation, and timed with the extracted parasitics and the buffered
-reset tree it gives the figures below.
+Inside the design, a port of one unit is driven or loaded by a flop of
+another unit on the same clock tree. When a unit is laid out alone, its
+ports are therefore timed from the clock as it arrives at one of the unit's
+own flops (``set_input_delay -reference_pin``), not from the ideal edge at
+``clk_i``. The 500 ps input and output budgets and the 60 ps and -50 ps
+hold budgets are unchanged, so before CTS nothing moves. After CTS a
+port-fed hold check sees the launch at the unit's insertion delay and the
+capture at the endpoint's, and the difference is the skew of the tree, as
+it will be in the top. We chose a reference pin rather than a virtual clock
+with a latency, because the insertion delay differs by about 100 ps between
+the corners and one latency cannot fit both. Ports that the interface
+specification budgets (``rst_ni``, the AFE, controller, AXI4-Stream and
+APB ports) stay on ``clk_i``, because in the top they are pins of the chip.
+
+The engine shows the effect best, because its tree is 360 to 630 ps deep
+at the slow corner. After CTS and before any repair, ``make pnr-ports
+PNR_BLOCKS=srdc_engine.f:srdc_engine:cts`` finds the figures below. The
+last row times the same inputs from the ideal edge, as all unit ports were
+timed before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Worst hold slack
+     - WC
+     - BC
+   * - Inputs, from the reference flop
+     - 57.9 ps
+     - 49.0 ps
+   * - Outputs, to the reference flop
+     - 63.8 ps
+     - -4.3 ps
+   * - Inputs, from the ideal edge
+     - -510.4 ps
+     - -347.0 ps
+
+Results per unit
+~~~~~~~~~~~~~~~~
+
+Each table below comes from ``make pnr`` with ``PNR_BLOCKS`` set to that one
+block. Slack is the worst at each corner, WC the slow and BC the fast one.
+The ingress, reassembly, output FIFO, SOVA and sequencer runs were made
+before the ports were timed from a flop and have not been repeated, and
+their run time and peak memory were not recorded. The estimator
+(33,000 cells after synthesis), the registers (40,900), the LMS (about
+43,000), the FIR (138,900) and the front end (76,200) have not been laid
+out.
+
+The ingress (``make pnr PNR_BLOCKS=srdc_frontend.f:srdc_ingress:route``)
+goes through the whole flow with every net routed. Its routed netlist leaves
+reset with ``mark_o`` known when started from X in Icarus (``python3
+dv/gl/run_reset_x.py srdc_ingress <netlist>``).
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Slow corner
-     - Fast corner
+     - WC
+     - BC
+   * - Stage reached
+     - route
+     -
    * - Worst setup slack
      - 124.6 ps
      - 684.8 ps
    * - Worst hold slack
      - 16.7 ps
      - 23.9 ps
+   * - Reset recovery and removal
+     - 1,102.3 ps and 18.4 ps
+     -
+   * - Cells and utilization
+     - 8,472 in 1,072 um2, 41.4% of the core
+     -
+   * - Router DRC violations
+     - 0
+     -
    * - Power
      - 6.1 mW
      - 10.2 mW
 
-Reset recovery keeps 1,102.3 ps and removal 18.4 ps, the worst of both
-corners. It has 8,472 cells in 1,072 um2 (41.4% of a 2,590 um2 core). Its routed
-netlist leaves reset with ``mark_o`` known when started from X in Icarus
-(``python3 dv/gl/run_reset_x.py srdc_ingress <netlist>``). The synthesized
-SOVA netlist passes all seven cases of its unit testbench against the model
-(``python3 dv/sova/run_sova.py --netlist <netlist>``) and leaves reset with
-its done and overrun flags known in Icarus. The SOVA testbench also passes
-with the RAM wrappers built from the macro models (``--macros``). The reassembly
-(``make pnr PNR_BLOCKS=srdc_detector.f:srdc_reassembly:route``) also routes
-with no DRC violation, at 1,622 cells and 50.3% utilization, with 235.7 ps
-setup and 7.2 ps hold slack at the slow corner, 474.7 ps and 34.0 ps at the
-fast one, and 18.1 ps of reset removal.
+The reassembly (``make pnr PNR_BLOCKS=srdc_detector.f:srdc_reassembly:route``)
+also routes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - WC
+     - BC
+   * - Stage reached
+     - route
+     -
+   * - Worst setup slack
+     - 235.7 ps
+     - 474.7 ps
+   * - Worst hold slack
+     - 7.2 ps
+     - 34.0 ps
+   * - Reset removal
+     - 18.1 ps
+     -
+   * - Cells and utilization
+     - 1,622, 50.3% of the core
+     -
+   * - Router DRC violations
+     - 0
+     -
 
 The output FIFO (``make pnr PNR_BLOCKS=srdc_detector.f:srdc_out_fifo:route``)
-routes with every net routed and no DRC violation. Its six register-file
-macros leave the macro placer no tiling in a 40% core, so the block sets its
-own utilization of 30% in ``syn/config.mk``. Its clock tree is also built
-without dummy loads, because the macros and their halos fill the top of the
-core and the detailed placer finds no site within reach for the large dummy
-inverter that CTS puts there. It has 4,026 cells and 6 macros in 2,124 um2
-(31.6% of a 6,719 um2 core), with 513.5 ps setup and 21.5 ps hold slack at
-the slow corner, 851.9 ps and 10.3 ps at the fast one, and 42.7 ps of reset
-removal. Its routed netlist leaves reset with every control output known in
+routes with every net routed. Its six register-file macros leave the macro
+placer no tiling in a 40% core, so the block sets its own utilization of 30%
+in ``syn/config.mk``. Its clock tree is also built without dummy loads,
+because the macros and their halos fill the top of the core and the detailed
+placer finds no site within reach for the large dummy inverter that CTS puts
+there. Its routed netlist leaves reset with every control output known in
 Icarus (``python3 dv/gl/run_reset_x.py srdc_out_fifo <netlist>``).
 
-The SOVA is placed but stops in CTS. Its clock tree is 320 to 360 ps deep at
-the slow corner and 220 to 340 ps at the fast one, while a port of a unit laid
-out alone keeps the 60 ps minimum input delay, taken from the edge at the
-clock port. About 1,550 endpoints fed from ports then miss hold by up to 297
-ps, among them every bit of ``stp_row_i`` at the survivor macros and the
-reset, and hold repair stops at its limit of 3,557 buffers. In the whole
-design these ports are driven by registers on the same clock tree, so the miss
-belongs to the unit's constraints and not to its RTL. Setup is met with 246.0
-ps to spare at the slow corner after CTS, with placement parasitics. A few
-register paths into the output buffer's register file also miss hold, by 105
-ps at the fast corner, because the macro clock arrives late, and repair would
-normally cover those.
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - WC
+     - BC
+   * - Stage reached
+     - route
+     -
+   * - Worst setup slack
+     - 513.5 ps
+     - 851.9 ps
+   * - Worst hold slack
+     - 21.5 ps
+     - 10.3 ps
+   * - Reset removal
+     - 42.7 ps
+     -
+   * - Cells and utilization
+     - 4,026 and 6 macros in 2,124 um2, 31.6% of the core
+     -
+   * - Router DRC violations
+     - 0
+     -
+
+The SOVA was placed but stopped in CTS when its ports were still timed from
+the ideal edge at ``clk_i``. Its clock tree is 320 to 360 ps deep at the slow
+corner and 220 to 340 ps at the fast one, so about 1,550 port-fed endpoints
+(every bit of ``stp_row_i`` at the survivor macros among them) missed hold by
+up to 297 ps, and hold repair stopped at its limit of 3,557 buffers. Setup
+was met with 246.0 ps to spare at the slow corner after CTS, with placement
+parasitics. A few register paths into the output buffer's register file also
+missed hold, by 105 ps at the fast corner, because the macro clock arrives
+late, and repair would normally cover those. With its ports timed from a
+flop, the SOVA (``make pnr PNR_BLOCKS=srdc_sova.f:srdc_sova:route``) now
+passes CTS. Hold repair there found 622 endpoints and inserted 1,392
+buffers, after which CTS reports no hold violation and 246.0 ps of setup
+slack at the slow corner with placement parasitics. The run was stopped in
+global routing for lack of time, after 8 minutes and 0.8 GB at its
+largest step, so the SOVA has no routed figures yet. Its synthesized netlist passes all
+seven cases of its unit testbench against the model (``python3
+dv/sova/run_sova.py --netlist <netlist>``) and leaves reset with its done and
+overrun flags known in Icarus. The SOVA testbench also passes with the RAM
+wrappers built from the macro models (``--macros``).
 
 The sequencer (``make pnr PNR_BLOCKS=srdc_seqregs.f:srdc_sequencer:route``)
-has been taken through CTS and global routing, but not yet through detailed
-routing. Hold repair in CTS clears 3,063 endpoints with 2,988 buffers (5.4% of
-its area). Timed after CTS with placement parasitics it has 34.0 ps setup and
-27.0 ps hold slack at the slow corner, 364.0 ps and 0.4 ps at the fast one,
-and 10.8 ps of reset removal, at 34,690 cells in 4,181 um2 (47.2%
-utilization). Its worst setup path runs from ``read_gate_i`` straight to
-``swap_take_o`` through the port budgets on both sides. Global routing has no
-overflow, and with its parasitics the flow finds 18.2 ps of setup slack at the
-slow corner and no hold violation. The estimator, registers and LMS (33,000,
-40,900 and about 43,000 cells after synthesis) have not been laid out yet.
+has been taken through CTS and global routing, but not through detailed
+routing. Hold repair in CTS cleared 3,063 endpoints with 2,988 buffers (5.4%
+of its area), most of them fed from ports timed from the ideal edge. Its
+worst setup path runs from ``read_gate_i`` straight to ``swap_take_o``
+through the port budgets on both sides. Global routing had no overflow, and
+with its parasitics the flow found 18.2 ps of setup slack at the slow corner
+and no hold violation. The table gives the figures after CTS with placement
+parasitics.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - WC
+     - BC
+   * - Stage reached
+     - grt
+     -
+   * - Worst setup slack
+     - 34.0 ps
+     - 364.0 ps
+   * - Worst hold slack
+     - 27.0 ps
+     - 0.4 ps
+   * - Reset removal
+     - 10.8 ps
+     -
+   * - Cells and utilization
+     - 34,690 in 4,181 um2, 47.2% of the core
+     -
+
+An engine fits in the 13 GB that layout has on our build machine. The
+engine (``make pnr PNR_BLOCKS=srdc_engine.f:srdc_engine:grt``) has been
+taken through placement, CTS and global routing, and it misses 600 MHz.
+It has 190,134 cells in 24,467 um2 (41.6% of a 58,852 um2 core), and its
+clock tree is 360 to 630 ps deep at the slow corner. Global routing has no
+overflow. The flow's largest step (global routing) peaked at 4.6 GB.
+Synthesis, floorplan, placement and CTS took 76 minutes with four threads,
+and global routing with its pin access another 35 minutes. The
+table gives the figures after global routing with the router's parasitics,
+and after CTS with placement parasitics (``make pnr
+PNR_BLOCKS=srdc_engine.f:srdc_engine:cts``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - WC after grt
+     - BC after grt
+     - WC after CTS
+     - BC after CTS
+   * - Worst setup slack
+     - -432.1 ps
+     - 425.0 ps
+     - -393.7 ps
+     - 480.5 ps
+   * - Total negative setup slack
+     - -221.5 ns
+     - 0
+     - -188.8 ns
+     - 0
+   * - ACS step (672 endpoints)
+     - -432.1 ps
+     - 589.4 ps
+     - -393.7 ps
+     - 624.5 ps
+   * - Candidate stage (3,072 endpoints)
+     - -75.4 ps
+     - 742.8 ps
+     - -31.5 ps
+     - 764.4 ps
+   * - Worst hold slack, reset removal included
+     - -309.7 ps
+     - -175.8 ps
+     - -425.8 ps
+     - -285.1 ps
+
+After CTS the worst ACS path runs from a one-hot decision register
+(``dec_hot_q``) through the square select, the path-metric add, the compare, the select and
+the lag-two select into ``l2_cur_q``. Of its 2,025 ps, nine buffers that
+the resizer put in during placement take 598 ps, because the decision
+drives 18 loads and its select lines cross the ACS. The worst candidate path
+starts at the engine's control register (``ctl_q``) and fans out through
+four placement buffers to the lag-two select ahead of the subtract and the
+saturated square. Its launch clock arrives 66 ps later than its capture
+clock. After global routing the worst ACS path starts instead at a control
+flag of the engine (``ctl_q``), whose placement buffer tree (fanouts of 34
+and 10) feeds the path-metric add and compare into ``pm_o``, again with
+nine placement buffers.
+
+Setup repair in CTS was tried on this placement. It brought the ACS step
+from -393.7 ps to -314.1 ps in its first few hundred moves and then did not
+move it in 45 minutes of further work (25 minutes on all 711 failing
+endpoints, and in a second try 20 minutes on the worst 35), so the engine
+now goes through CTS and global routing without repair (``syn/config.mk``).
+For the same reason hold is not repaired, and the hold figures above are
+the unrepaired ones. The removal misses come from ``rst_ni``, which is a pin
+of the chip and is therefore timed from the ideal edge at ``clk_i``. The
+ACS loop needs about 430 ps more after global routing, which the resizer
+cannot find. The
+decision registers should be duplicated per group of consumers, the 16
+state slices grouped so that a decision stays near its loads, or the
+candidate stage moved to the look-ahead form. None of these has been made.
 
 Gate-level checks
 -----------------
 
 The synthesized netlist must pass one top-level test and, started from X in
-Icarus, leave reset with every control output known. The whole netlist
+Icarus, leave reset with every control output known. The results below are
+for the RTL before the detector's structural bounds and the counted extent
+of a missed sector. The whole netlist
 (1.24 M cells) is far too slow for either, so ``make gl``
 (``dv/gl/run_gate_top.py``) checks it unit by unit. Each unit is synthesized
 alone with the flow's synthesis step from ``syn/config.mk``, as ``make synth
