@@ -213,14 +213,40 @@ the test plan.
        word in the clock it was written, which the macros leave undefined.
      - Medium
      - A block that finds no free area is not written, so unread blocks
-       keep their data.
-     - Soft output ``overrun`` with every assertion on. That the top level
-       never reaches the overrun is not proved (see the known issues).
+       keep their data. Engines now start no block without a free output
+       area, so the top level cannot reach that case.
+     - Soft output ``overrun`` and ``room`` and engine ``room`` with every
+       assertion on, the detector's ``NoOutputBufferOverrun`` assertion in
+       every test, top level ``obuf_hold``. The bound is not proved
+       formally.
    * - R3-6
      - The front end's ``freeze`` output was left unconnected at the top.
      - Minor
      - The output is removed.
      - ``make lint``, ``make elab``
+   * - R4-1
+     - The frequency preset of the zero-phase start counted the phase move
+       as a frequency error. A dual-reader run at +0.1% that starts 0.3 bit
+       off read -1.4% over two adjacent blocks, fourteen times the largest
+       real offset and of the wrong sign.
+     - Serious
+     - Not built yet. The zero-phase start is not in this release (see the
+       known issues).
+     - None yet
+   * - R4-2
+     - The SRTR correlator of the zero-phase start used a period of four
+       samples. SRTR has two recovered samples per bit, so the 2T preamble
+       repeats every eight and a period-four reference reads zero.
+     - Serious
+     - Not built yet, as R4-1.
+     - None yet
+   * - R4-3
+     - The frequency preset had no validity check and no bound. A
+       late-paired first sector or an asperity over the first preamble gave
+       a random preset that carried through the read.
+     - Serious
+     - Not built yet, as R4-1.
+     - None yet
    * - R4-4
      - ``STATUS.PAIR_LOST`` set behind a long output stall made the datapath
        reset that ends it wait for the stalled beat. A read whose gate rose

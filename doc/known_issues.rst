@@ -14,6 +14,15 @@ Features not built or incomplete
 
    * - Feature
      - State
+   * - Zero-phase start
+     - Not built. Acquisition pulls in from wherever a run starts, a read's
+       first sector learns its frequency on data with the wide gear, and
+       no frequency preset is taken from the preamble. A zero-phase start
+       with a CORDIC on two preamble blocks and a checked preset has been
+       designed and made bit-exact with its model, but its first synthesis
+       missed 600 MHz by 1,052.6 ps in the front end (424 endpoints, in its
+       block sums, position sums, capture products and the loop
+       integrator's preset path), so it is not part of this release.
    * - LMS step
      - The step (6 fraction bits) is fixed. LMS runs when the descriptor's
        ``lms_en`` and ``DET.LMS_EN`` are both set, and no register sets the
@@ -122,23 +131,15 @@ Targets missed or not measured
        one of the two conventional sectors of ``make fxloss`` loses lock in
        both models.
    * - 600 MHz on ASAP7
-     - Missed on the whole design. ``make synth`` of the whole top level
-       before the last pipelining gives -168.4 ps worst slack and -72.0 ns
-       in total on 692 endpoints at the slow corner before placement. Every
-       failing path runs from the estimator's tail flag into its decision
-       sums (``e_dec``) or from the elastic buffer's end-record FIFO into its
-       write pointer, write count and erasure flags. The ACS loop (+117.3
-       ps) and the decision-to-candidate stage (+598.4 ps) meet it. Both
-       failing groups have since been cut by a register (the estimator's
-       slicer columns and taps ahead of its filter sums, the equalizer's
-       oldest needed position in the elastic buffer), and the timing loop's
-       term sums moved ahead of their register. Alone, the estimator meets
-       600 MHz with +244.6 ps, the equalizer with +232.4 ps and the front
-       end with +88.9 ps (``make synth`` with ``SRDC_TOP`` set), but the
-       whole design has not been synthesized with these changes. The old
-       estimator met by +170.8 ps alone and missed by 163 ps in the whole
-       design, so alone-figures are not proof. The design notes state no
-       margin for placement.
+     - Met before placement, missed after it. ``make synth`` of the whole
+       top level met 600 MHz with +37.7 ps worst setup slack at the slow
+       corner and no violating endpoint (1,243,354 cells, 194,020 um2, 119
+       minutes on 8 cores). That run predates this release's structural
+       bounds in the detector and the counted extent of a missed sector,
+       and the whole design has not been synthesized with them. Its worst
+       paths are in the engines' ACS loop, and once an engine is placed and
+       globally routed that loop misses by 432.1 ps (see "Layout"). The
+       design notes state no margin for placement.
 
 Failing tests
 -------------
@@ -196,6 +197,14 @@ unit runner, so they do not fail the run. Every one matches the model.
        2, 6 in windows 0 to 3).
    * - ``make offset-study``
      - Exits 1 because both modes miss the offset-tracking target.
+   * - ``obuf_hold`` seeds 78, 79 and 80 (``make test-top``)
+     - New. In each seed one clean dual-reader sector of 1,025 to 1,088
+       columns has 14 to 23 bit errors, spread over its first 800 columns,
+       against the limit of 5,800 ppm. In seed 79 it is the first sector of
+       its read, like ``no_desc`` seed 8. No engine waits for output room in
+       these seeds, so the bound that the test is for is not involved.
+   * - ``make fxloss``
+     - Exits 1, see "Fixed-point loss on the whole chain".
 
 Weaknesses
 ----------
@@ -329,6 +338,14 @@ Weaknesses
      - The RAM wrappers assume the ASAP7 macros hold their read data across
        write and idle cycles and use active-high enables. The Liberty files
        do not state either.
+   * - Engine output room at the top level
+     - ``obuf_hold`` fills the engines' output areas until they wait (up to
+       269 clocks without room), and every packet is correct or carries its
+       status. It does not show that the wait is needed: with the room flag
+       forced high in a copy of the tree, seed 73 still passes with no
+       overrun, because holding the output alone never makes the
+       reassembly stop reading. Only the assertion ``NoOutputBufferOverrun``
+       and the soft-output unit's ``room`` case check the bound itself.
    * - Engine start after reset
      - After a hardware reset an engine waits one 64-step slot before it
        takes its first column. After a flush it can start at once. The

@@ -30,7 +30,8 @@ register port.
   AFE's anti-aliasing filter, sync-mark search at every sample position of
   a clock. A run that starts a read tracks one gear wider while it learns
   the frequency offset, the frequency carries over between the sectors of a
-  read, and loop slips are counted from the loop's excess phase.
+  read, a missed sector ends on its own NCO's count of recovered samples,
+  and loop slips are counted from the loop's excess phase.
 - 2D equalizer, 12 taps per lane and output track with 10-bit coefficients
   from a 16-entry bank table. Every segment is equalized with one bank,
   warm-up and tail included.
@@ -46,25 +47,31 @@ register port.
   16-state joint trellis, 2-tap noise prediction per track from
   survivor-stored noise, modulo path metrics.
 - SOVA over a 16-column window, 6-bit LLRs, in-order reassembly, output FIFO
-  with overflow handling that keeps exactly one `TLAST` per sector.
+  with overflow handling that keeps exactly one `TLAST` per sector. The
+  equalizer claims a dispatch-record place before each segment stream, and
+  an engine starts no block without a free output area, so neither the
+  dispatch-order FIFO nor an engine output buffer can overflow.
 - Sequencer with a descriptor queue, strict sector and descriptor pairing,
   late descriptors up to a sync deadline fixed by the sync window, abandoned
   reads, a bound of 32 sectors in flight, table swaps between sectors,
   per-sector status records and a software datapath reset that keeps every
-  status bit already raised on the packet it cuts.
+  status bit already raised on the packet it cuts. A datapath reset that
+  ends given-up pairing counts every read that starts during its flush as
+  owed.
 - C register header in `sw/srdc_regs.h`.
 
 The specification is `doc/interface.rst` and the design notes are
 `doc/design.rst`. The review findings with their tests are in
 `doc/design_review.rst` and the test plan, with the formal proofs and the
 coverage figures, is `doc/test_plan.rst`. What does not work yet is listed in
-`doc/known_issues.rst`. In short: the whole design misses 600 MHz before
-its last pipelining and has not been synthesized since, offset tracking
-misses its target in both two-track modes, the whole-chain fixed-point loss
-meets its target only on the sectors `make fxloss` draws, four tests that
-passed on the earlier AFE plant fail on the filtered one, and the engines,
-the equalizer FIR and the front end are too large to lay out on the machines
-here.
+`doc/known_issues.rst`. In short: the whole design met 600 MHz before
+placement in its last synthesis, which predates this release's RTL changes,
+but an engine's ACS loop misses it by 432 ps once placed and globally
+routed, the zero-phase start of the timing loop is not built,
+offset tracking misses its target in both two-track modes, the whole-chain
+fixed-point loss misses its target and moves between draws of sectors, four
+tests that passed on the earlier AFE plant fail on the filtered one, and the
+equalizer FIR, the front end and several smaller units have no layout yet.
 
 ## Running the checks
 
@@ -103,33 +110,37 @@ Outside CI, `make test-long` adds the long seeds of the top-level tests,
 model studies of the estimator, the LMS step and the slip rule, `make synth`
 synthesizes and times the design (or one unit, with `SRDC_FILELIST` and
 `SRDC_TOP` set), and `make pnr` lays out the units listed in `PNR_BLOCKS`
-with the OpenROAD flow (`FLOW_HOME` must point to it) and checks the reports
-with `syn/pnr_report.py`.
+with the OpenROAD flow (`FLOW_HOME` must point to it), each to its own last
+stage, and checks the reports with `syn/pnr_report.py`. `make pnr-ports`
+reports the hold at a laid-out unit's ports. `make gl` synthesizes each unit
+alone, starts its netlist from X in Icarus, and runs one top-level test with
+the netlist in place of the unit's RTL.
 
 ## Measured results
 
-Each figure names the make target that measured it. Timing is before
-placement, at the slow ASAP7 corner with ideal wires.
+Each figure names the make target that measured it. Outside the layout
+row, timing is before placement, at the slow ASAP7 corner with ideal wires.
 
 | Target | Requirement | Measured | Target that measured it |
 | --- | --- | --- | --- |
 | Throughput, 16 back-to-back 4 KiB sectors, all modes, 0.1% offset, ready dropped 10% | no sample lost, no overflow, bit-exact | all sectors complete, no overflow, bit-exact with the model, every sector within the testbench's per-mode bit-error limits; seed 17 decodes 5,121 bit errors in 524,288 bits over its three modes | `make test-top`, seeds 18, 25 and 26 in `make test-long` |
 | Latency, last sample to LLR | at most 1,800 clocks | 1,140 clocks worst in `throughput` | `make test-top` |
-| Fixed-point loss at BER 1e-3, dual-reader | at most 0.3 dB | whole chain from ADC samples at 0.1% offset: 0.24 dB (34.60 dB float, 34.83 dB fixed, four sectors per point), but 1.06 dB with eight sectors per point because the curve is flat near 9e-4; column-synchronous 0.16 dB | `make fxloss`; eight sectors with `srdc_float.py --chain-only --chain-sectors 8 --curve-modes` |
-| Whole-chain bit error rate at 40 dB, 0.1% offset | | dual-reader 9.1e-4, SRTR 1.2e-2, conventional 1.7e-2 at 36 dB (one of two sectors loses lock at 40 dB) | `make fxloss` |
+| Fixed-point loss at BER 1e-3, dual-reader | at most 0.3 dB | missed: whole chain from ADC samples at 0.1% offset on two disjoint draws of 16 sectors per point, 0.83 dB (35.04 dB float, 35.87 dB fixed) and 0.81 dB (34.72 dB, 35.53 dB), fixed crossings 0.34 dB apart against at most 0.1 dB; column-synchronous 0.16 dB | `make fxloss` (11 min 39 s with two jobs on a loaded machine) |
+| Whole-chain bit error rate at 40 dB, 0.1% offset | | dual-reader 8.9e-4 and 9.8e-4 (two draws of 16 sectors); in the previous release's run, SRTR 1.2e-2 and conventional 1.7e-2 at 36 dB (one of two conventional sectors loses lock at 40 dB) | `make fxloss` |
 | Saturation erasures on clean media | fewer than 1 in 10,000 columns | none in 262,144 columns per mode, SNR (18, 24, 30 dB) and offset (0, +0.1%), so below 1.1e-5 | `srdc_float.py --erasures --snr 18 24 30 --freq 0 0.001 --sectors 16` |
-| Offset tracking, one bin in 2,048 columns | 95% of 200 steps | missed: dual-reader RTL 64.0% of 200 steps at random step columns, SRTR RTL 3.5%; float study 94% dual-reader with ideal sampling, 61.5% with the fixed-point front end | `make test-long` (`offset_track` seed 28, `offset_track_srtr` seed 64), `make offset-study` |
+| Offset tracking, one bin in 2,048 columns | 95% of 200 steps | missed: dual-reader RTL 63.5% of 200 steps at random step columns, SRTR RTL 3.5%; with a bank over -2.5 to +2.5 nm the float study on the fixed-point front end settles 61.0% of steps in 0 to 2.5 nm and 60.0% in -2.5 to 0 nm dual-reader, 28.5% and 34.0% SRTR, at best 96.5% and 86.0% with the written bits as decisions | `make test-long` (`offset_track` seed 28, `offset_track_srtr` seed 64), `offset_study.py --span both` (see the design notes) |
 | Timing lock, 32,768-column sectors at +/-0.1% | the float model's error level | model: 48 of 48 fresh sectors over the three modes and both signs; RTL: 23 of 24 `lock_hold` entries (seed 56, dual-reader at 30 dB, misses its sync mark) | `python3 dv/model/lock_study.py --modes 0 2 1 --seeds 1 2 3 4 5 6 7 8`, `make test-top` (`lock_hold`) |
 | Asperity relock | within 512 columns | 18 dB, 0.1% offset: SRTR 0 columns, dual-reader 0 to 64, conventional 0 in two of three reads (the third loses lock before its asperity); 30 dB without offset: dual-reader 64 to 256 | `make test-top` (`asperity_relock`, `asperity_relock_all`) |
 | Loop slips | clean sectors count none, a forced slip counts | on the earlier plant: 0 in 28 clean carried sectors (peak 0.18 of a recovered sample against a threshold of 0.27), 8 of 8 forced 0.55-column jumps counted; not rerun on the filtered plant | `make slip-study`, `make test-top` (`slip`) |
 | LMS, dual-reader 18 dB, head between bins | does not raise the bit-error rate | on the earlier plant: 7.29e-3 to 7.17e-3 half a bin off, 1.01e-2 to 9.10e-3 six and a half bins off (131,072 bits per point); not rerun on the filtered plant | `make lms-study` |
 | Empty-sector flood behind a held output | every packet once, in order, with its status | 55 packets (47 slotless) in order with their records, descriptor port closed at 32 in flight | `make test-top` (`empty_flood`) |
 | RTL coverage | 90% of lines and branches, every cover point | 100% of line points (844 of 844), 99.0% of branch points (863 of 872), 56 of 56 test-plan cover points, from the runs of `make test` | `make test`, then `make coverage` |
-| Layout | every net routed, no DRC violation, no negative setup or hold slack at both corners | ingress, reassembly and output FIFO routed with 0 DRC and positive setup, hold, recovery and removal slack at both corners (output FIFO: setup +513.5 and +851.9 ps, hold +21.5 and +10.3 ps, 4,026 cells and 6 macros at 31.6%); sequencer through clock tree and global routing only (+18.2 ps setup); SOVA stops in clock tree synthesis on hold of port-fed endpoints (-297.0 ps); estimator, registers and LMS not laid out; the engines, FIR and front end do not fit this machine's memory (missed) | `make pnr` |
+| Layout | every net routed, no DRC violation, no negative setup or hold slack at both corners | ingress, reassembly and output FIFO routed with 0 DRC and positive setup, hold, recovery and removal slack at both corners (output FIFO: setup +513.5 and +851.9 ps, hold +21.5 and +10.3 ps, 4,026 cells and 6 macros at 31.6%); an engine (190,134 cells, 41.6%, 4.6 GB peak) through global routing with no overflow, setup -432.1 ps slow and +425.0 ps fast (ACS step -432.1 ps, candidate stage -75.4 ps), hold not repaired; SOVA through CTS with no hold violation and +246.0 ps setup, not routed; sequencer through global routing only (+18.2 ps setup); estimator, registers, LMS, FIR and front end not laid out (missed) | `make pnr` |
+| Gate-level checks | the synthesized netlist passes one top-level test, and from X leaves reset with every control output known | every unit's netlist, from the 1,199-cell reassembly to the 186,406-cell engine (sixteen units), leaves reset with its control outputs known in Icarus and passes one top-level test bit-exact with the model in place of its RTL (`smoke` seed 1, `lms` seed 25 for the LMS, `slip` seed 27 for the counters), on the RTL before this release's structural bounds and counted extent; the whole netlist and the routed netlists were not simulated | `make gl` |
 | Mutants | 30 one-line faults, at most two waived | 66 rows: 57 killed, 9 proved equivalent by proofs that `make formal` runs, none waived, no survivors | `make mutants` |
 | Formal proofs | every proof passes | 36 of 36 runs as expected (each proof passes, each control fails), the equivalence proofs of the nine proved mutants included | `make formal` |
-| Clock | 600 MHz | missed: the whole design before the last pipelining has -168.4 ps worst slack on 692 endpoints, all in the estimator's decision sums and the elastic buffer's write side (ACS loop +117.3 ps); those paths now have a register each, and alone the estimator meets it by +244.6 ps, the equalizer by +232.4 ps, the front end by +88.9 ps, an engine by +17.4 ps and the FIR by +18.3 ps, but the whole design has not been synthesized since | `make synth`, the units with `SRDC_TOP` and `SRDC_FILELIST` set |
-| Size | | whole design 1.23 M cells and 191,700 um2 with its RAM macros, each engine about 186,000 cells, the FIR 139,000, the front end 76,000 | `make synth` |
+| Clock | 600 MHz | before placement the whole design met it with +37.7 ps worst slack (ACS loop) and the decision-to-candidate stage with +83.4 ps, on the RTL before this release's structural bounds and counted extent, which have not been synthesized as a whole; after placement the engine misses it (see Layout) | `make synth` (whole design, 119 minutes on 8 cores) |
+| Size | | whole design 1,243,354 cells and 194,020 um2 with its RAM macros, each engine about 186,000 cells, the FIR 139,000, timing recovery 82,300 | `make synth`, `make gl` |
 | CI time | within 45 minutes, aimed at | 30 minutes on a clean clone with an empty HOME on an 8-core machine (186 CPU-minutes) | `.ci/run` |
 
 ## Layout
