@@ -136,7 +136,15 @@ Targets missed or not measured
        corner and no violating endpoint (1,243,354 cells, 194,020 um2, 119
        minutes on 8 cores). That run predates this release's structural
        bounds in the detector and the counted extent of a missed sector,
-       and the whole design has not been synthesized with them. Its worst
+       and the whole design has not been synthesized with them. The units
+       that these changes touch were synthesized alone with them: the front
+       end meets 600 MHz with +190.8 ps, the sequencer with +308.3 ps and the
+       SOVA with +525.8 ps (``make synth`` with ``SRDC_FILELIST`` and
+       ``SRDC_TOP`` set). The equalizer control alone misses by 126.6 ps, on
+       paths from its input port ``end_i`` to its output ``keep_ptr_o``
+       that spend the 500 ps budgets of a unit's internal ports on both
+       sides; main's version missed the same way by 180.3 ps. The detector
+       and the engine were not synthesized with the change. Its worst
        paths are in the engines' ACS loop, and once an engine is placed and
        globally routed that loop misses by 432.1 ps (see "Layout"). The
        design notes state no margin for placement.
@@ -329,9 +337,10 @@ Weaknesses
      - ``make slip-study`` has not been run again since the AFE filter and
        the loop changes, so the margins above are from the earlier plant.
    * - CI on fewer cores
-     - ``.ci/run`` took 30 minutes on a clean clone of this 8-core machine
-       (186 CPU-minutes). A 2-core machine would need about 100 minutes,
-       close to the 120 minutes CI allows. A mutant run stopped at its time
+     - ``.ci/run`` took 24 minutes on a clean clone of an 8-core machine
+       that was running other builds (144 CPU-minutes of user and system
+       time). A 2-core machine would need about 75 minutes, within the 120
+       minutes CI allows but over the 45 aimed at. A mutant run stopped at its time
        limit can take make's job slots with it, which lowers the
        parallelism for the rest of the run.
    * - Macro behaviour
