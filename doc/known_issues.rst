@@ -202,7 +202,7 @@ unit runner, so they do not fail the run. Every one matches the model.
    * - ``offset_directed_srtr`` seed 62 (``make test-top``)
      - In SRTR mode the ratio of the first windows moves by a bin or more at
        a fixed offset, so the bin moves before the step's window (bins 0, 1,
-       2, 6 in windows 0 to 3).
+       3, 6 in windows 0 to 3).
    * - ``make offset-study``
      - Exits 1 because both modes miss the offset-tracking target.
    * - ``obuf_hold`` seeds 78, 79 and 80 (``make test-top``)

@@ -40,7 +40,7 @@ KNOWN_ISSUES = {
                          "of ratio, and the float study settles 5.5% of its steps. Windows, bins and "
                          "banks match the model.",
     "offset_directed_srtr": "in SRTR mode the ratio of the first one to three windows moves by a bin or more "
-                            "at a fixed offset, so the bin moves before the step's window (bins 0, 1, 2, 6 "
+                            "at a fixed offset, so the bin moves before the step's window (bins 0, 1, 3, 6 "
                             "in windows 0 to 3). Windows, bins and banks match the model.",
 }
 # At 30 dB the SRTR ratio of seven windows spreads by about one bin, and no design of the words moves
