@@ -138,13 +138,15 @@ Targets missed or not measured
        bounds in the detector and the counted extent of a missed sector,
        and the whole design has not been synthesized with them. The units
        that these changes touch were synthesized alone with them: the front
-       end meets 600 MHz with +190.8 ps, the sequencer with +308.3 ps and the
-       SOVA with +525.8 ps (``make synth`` with ``SRDC_FILELIST`` and
-       ``SRDC_TOP`` set). The equalizer control alone misses by 126.6 ps, on
-       paths from its input port ``end_i`` to its output ``keep_ptr_o``
-       that spend the 500 ps budgets of a unit's internal ports on both
-       sides; main's version missed the same way by 180.3 ps. The detector
-       and the engine were not synthesized with the change. Its worst
+       end meets 600 MHz with +190.8 ps, the equalizer with +199.4 ps (its
+       worst path ends at the record claim to the detector), the sequencer
+       with +308.3 ps and the SOVA with +525.8 ps (``make synth`` with
+       ``SRDC_FILELIST`` and ``SRDC_TOP`` set). The equalizer control taken
+       alone misses by 126.6 ps, on paths from its input port ``end_i`` to
+       its output ``keep_ptr_o`` that spend the 500 ps budgets of a unit's
+       internal ports on both sides; the previous release's control missed
+       the same way by 180.3 ps, and inside the equalizer these paths meet.
+       The detector and the engine were not synthesized with the change. Its worst
        paths are in the engines' ACS loop, and once an engine is placed and
        globally routed that loop misses by 432.1 ps (see "Layout"). The
        design notes state no margin for placement.
