@@ -1045,8 +1045,9 @@ Results
 
 The figures below come from the data that the unit runners and
 ``make test-top`` (each with its coverage switch, as ``make test`` runs
-them) left, read by ``make coverage`` in 5 seconds. With two jobs,
-``make test-top`` ran the 68 tests in 9 minutes on a built testbench.
+them) left, read by ``make coverage``, in the clean-clone run of ``.ci/run``, where
+``make test-top`` ran its 79 tests with eight jobs beside the other
+targets.
 
 .. list-table::
    :header-rows: 1
@@ -1057,10 +1058,10 @@ them) left, read by ``make coverage`` in 5 seconds. With two jobs,
      - Measured
    * - Line points
      - 90%
-     - 834 of 834 (100%)
+     - 860 of 860 (100%)
    * - Branch points
      - 90%
-     - 853 of 862 (99.0%)
+     - 868 of 876 (99.1%)
    * - Test-plan cover points
      - all
      - 56 of 56, one more excluded
@@ -1075,7 +1076,7 @@ Every file not listed below has all its points hit.
      - Lines, branches
      - Points not hit
    * - ``srdc_timing_loop.sv``
-     - 100%, 97.5%
+     - 100%, 97.7%
      - The run clock count held at its maximum, and a slip length above 15.
        The count cannot reach its maximum (2^21 - 1) through the front
        end's ports. A run ends at its sector's end, which the extent puts at
@@ -1093,11 +1094,6 @@ Every file not listed below has all its points hit.
    * - ``srdc_eq_lms.sv``
      - 100%, 93.8%
      - Saturation of a coefficient accumulator, which no test drives into.
-   * - ``srdc_detector.sv``
-     - 100%, 96.2%
-     - A segment that meets an engine input-buffer overrun, which no
-       top-level test can cause (see ``CoverCloseOverrun`` under
-       `Exclusions`_).
 
 Exclusions
 ~~~~~~~~~~
