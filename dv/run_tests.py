@@ -79,9 +79,9 @@ KNOWN_ISSUES["no_desc 8"] = (
 for obuf_seed in (78, 79, 80):
     KNOWN_ISSUES[f"obuf_hold {obuf_seed}"] = (
         "one clean dual-reader sector of 1,025 to 1,088 columns has 14 to 23 bit errors (over the "
-        "three seeds), spread over its first 800 columns, against the limit of 5,800 ppm. In seed 79 it is the "
-        "first sector of its read, like no_desc 8. No engine waits for output room in these seeds, so "
-        "the bound under test is not involved. The model matches")
+        "three seeds), spread over its first 800 columns, against the limit of 5,800 ppm. In seed 79 "
+        "it is the first sector of its read, like no_desc 8. No engine waits for output room in these "
+        "seeds, so the bound under test is not involved. The model matches")
 
 # Status bits that a cut packet may add to what the model expects: TRUNCATED, OVERFLOW, FLUSHED,
 # NO_SLOT and ABANDONED, which depend on backpressure and pipeline timing the model does not see
