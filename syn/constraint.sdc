@@ -4,10 +4,12 @@ set clock_period 1667
 create_clock -name clk_i -period $clock_period [get_ports clk_i]
 
 # Port budgets of the specification, one line per group:
-# name, port patterns, input max and min, output max and min
+# name, port patterns, input max and min, output max and min.
+# The ingress takes a chip's AFE pins straight into its input register under
+# the name afe_i, so a laid-out ingress keeps the AFE budget from clk_i too.
 set port_budgets {
   reset      {rst_ni}                                        400 60 {} {}
-  afe        {afe_r0_i* afe_r1_i*}                           300 60 {} {}
+  afe        {afe_r0_i* afe_r1_i* afe_i*}                    300 60 {} {}
   controller {read_gate_i desc_valid_i desc_i* desc_ready_o} 500 60 500 -50
   axis       {m_axis_*}                                      600 60 600 -50
   apb        {psel_i penable_i pwrite_i paddr_i* pwdata_i* pstrb_i* pprot_i*
