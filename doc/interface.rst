@@ -331,11 +331,11 @@ gate rises in clock 100. Sector 7 starts in clock 101. The front end raises
 ``sec_end_i`` in clock 400, sector 8 starts in clock 401, and after its
 ``sec_end_i`` nothing starts even if the gate stays high.
 
-The sector's packet leaves the output stream later. When its closing beat has
-left, the output stage pulses ``sector_done_i`` with the sector's tag, final
-status and column count. The sequencer then frees the slot and writes the
-sector's status record, with the slot's counters, into the status FIFO (see
-`Status FIFO`_). Records are written in the order of the
+The sector's packet leaves the output stream later. In the clock after the
+closing beat's handshake, the output stage pulses ``sector_done_i`` with the
+sector's tag, final status and column count. The sequencer then frees the
+slot and writes the sector's status record, with the slot's counters, into
+the status FIFO (see `Status FIFO`_). Records are written in the order of the
 packets.
 
 Context slots
@@ -438,7 +438,8 @@ descriptors have been retired.
 
 Retiring follows the order of the descriptors. The abandoned rest of a read
 leaves first, then the descriptor of a ``DESC_LATE`` sector, and then, if
-that descriptor was not ``last``, the rest of its read as ``ABANDONED``.
+that descriptor was not ``last``, the rest of its read as ``ABANDONED``. How
+soon a retired descriptor leaves the queue is not specified.
 
 Example: descriptors 20, 21 and 22 are queued (22 is ``last``) and the gate
 falls during sector 21. The front end closes sector 21 with ``TRUNCATED`` and
@@ -639,8 +640,11 @@ Writing ``CTRL.DP_RESET`` flushes every sector in flight and leaves the
 registers, tables, counters and status FIFO alone. The sequence is:
 
 1. ``flush_req_o`` rises two clocks after the setup phase of the write, and
-   ``desc_ready_o`` and ``retire_valid_o`` go low with it. No sector starts
-   while ``flush_req_o`` is high. A read whose gate rises in that time gets
+   ``desc_ready_o`` and ``retire_valid_o`` go low with it. Neither a gate
+   rise nor a ``sec_end_i`` seen while ``flush_req_o`` is high starts a
+   sector. A rise or ``sec_end_i`` seen in the clock before still starts
+   its sector, with ``sec_start_o`` in the first ``flush_req_o`` clock, and
+   the reset then removes it. A read whose gate rises while ``flush_req_o`` is high gets
    no sector and is counted as owed, like a ``DESC_LATE`` sector, so its
    descriptor is retired ``DESC_LATE`` and does not pair with a later read.
    The flush can stay pending for as long as the output holds its beat, and
@@ -1149,7 +1153,9 @@ is kept, so the counter then reads as that increment.
    * - Counter
      - Counts
    * - ``CNT_OVF_COLS``
-     - Columns dropped by the output FIFO (``OVERFLOW`` sectors).
+     - Columns dropped by the output FIFO (``OVERFLOW`` sectors), counted
+       when they are dropped, also for a sector that a datapath reset then
+       closes or removes.
    * - ``CNT_OVERRUN``
      - Segments that met an engine input buffer overrun.
    * - ``CNT_STAT_LOST``
@@ -1163,15 +1169,15 @@ Status FIFO
 
 Every sector that ends with a packet on the output stream, and every sector
 that a datapath reset removes, writes one record, in the order of the
-packets. The FIFO holds 16 records. A record that arrives while it holds 16
-is dropped, ``STATUS.STAT_LOST`` and ``INT_STATUS.LOST`` are set and
-``CNT_STAT_LOST`` counts it. This holds even when the same clock pops a
+packets. A record is written one clock after its ``sector_done_i`` and is
+seen by reads from the clock after that. The FIFO holds 16 records. A record
+that arrives while it holds 16 is dropped, ``STATUS.STAT_LOST`` and
+``INT_STATUS.LOST`` are set and ``CNT_STAT_LOST`` counts it. This holds even when the same clock pops a
 record, because the full test uses the level before the clock.
 
 The oldest record is read as seven words, in any order and as often as
 needed. Reading ``STAT6`` pops the record. Reading any word of an empty FIFO
-returns zero and pops nothing. A read sees the FIFO as it was before a record
-pushed in the same clock.
+returns zero and pops nothing.
 
 Software should read ``STAT0`` first and go on only if its ``VALID`` bit is
 set. Reading ``STAT6`` after finding the FIFO empty would pop a record that
@@ -1240,9 +1246,12 @@ every other field.
 Configuration registers
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-These fields are latched into a sector's context when the sector is paired
-with its descriptor, so a write reaches the next sector that is paired, never
-one already running. Their meaning and units are defined in `Front end`_ and, for ``llr_shift``, in the detection arithmetic. The reset
+These fields are latched into a sector's context at the end of the clock in
+which the sector is paired with its descriptor, the clock before its
+``sec_ctx_valid_o`` rises. That is the clock in which the gate's rise or
+``sec_end_i`` is seen, or clock a+1 for a late descriptor taken in clock a. A
+write whose setup phase is that clock therefore reaches only later sectors,
+never one already running. Their meaning and units are defined in `Front end`_ and, for ``llr_shift``, in the detection arithmetic. The reset
 values give a dual-reader sector at 2.0 G columns per second with a
 256-column preamble, the default sync mark and unity gain.
 
@@ -1398,7 +1407,7 @@ Coefficient ``i = (t * 2 + l) * 12 + k`` belongs to output track ``t``, lane
 ``l`` and tap ``k``. Word 24 holds track 0's ``h0`` (6:0), ``h1`` (14:8) and
 ``h2`` (22:16). Word 25 holds track 0's ``g1`` (6:0), ``g2`` (14:8), ``p1``
 (21:16) and ``p2`` (29:24). Words 26 and 27 hold the same for track 1. Words
-28 to 31 are stored but unused.
+28 to 31 are unused.
 
 .. list-table:: Offset threshold table
    :header-rows: 1
@@ -1411,7 +1420,7 @@ Coefficient ``i = (t * 2 + l) * 12 + k`` belongs to output track ``t``, lane
    * - 0x3000 + bin * 8 + 4
      - Upper threshold of bin ``bin``, 32 bits
    * - 0x3080
-     - Hysteresis, bits 15:0 used, 32 bits stored
+     - Hysteresis, bits 15:0 used
    * - 0x3084 to 0x3098
      - Decision filters and weights of the offset estimator, see `Table
        words`_
@@ -1419,7 +1428,8 @@ Coefficient ``i = (t * 2 + l) * 12 + k`` belongs to output track ``t``, lane
      - Hysteresis and lower thresholds of the SRTR estimator, see `Table
        words`_
 
-Addresses 0x30DC to 0x30FC are not mapped.
+Addresses 0x30DC to 0x30FC are not mapped. Every bit of a mapped table word
+is stored and reads back as written.
 
 Table read ports
 ~~~~~~~~~~~~~~~~
@@ -1940,7 +1950,8 @@ If no sample in the window matches, the sector gets ``SYNC_MISS``. The window
 has closed once every instant of a clock has ``n >= sync_win_start +
 sync_win_len``. ``sync_o`` pulses once per sector that has a slot, with
 ``sync_found_o``, when the mark is found, or without it when the window
-closes or the extent ends, whichever comes first.
+closes or the extent ends, whichever comes first. A sector aborted before
+any of these sends no ``sync_o``, so its record has ``SYNC_VALID`` clear.
 ``sync_win_start`` must be at least 64.
 
 Columns and beats
@@ -2080,7 +2091,9 @@ Abort
 ~~~~~
 
 ``sec_abort_i`` in sector clock ``qa`` means that no sample of clock ``qa`` or
-later belongs to the sector. The NCO makes no instant in those clocks. The
+later belongs to the sector. The NCO makes no instant in those clocks.
+Instants of clock ``qa - 1`` still interpolate from the ingress samples of
+clock ``qa``. The
 outcome depends on how far the sector got:
 
 .. list-table::
@@ -2164,10 +2177,10 @@ the new run inherits that run's ``carried``. A short first sector of a read
 therefore passes 0 on, and the runs after it do not count slips until a run
 that started from 0 has reached its first narrow gear. The ``small`` test re-arms the counter, so an
 excursion counts once even though ``X`` only decays back over about
-``2^slip_len`` clocks. Slips count up to ``qe`` (or ``qa - 1``)
-and, for a sector with a slot, every slip pulses ``slip_o`` with
-``slip_slot_o``. ``slip_len`` = 0 turns counting off. ``X`` needs 45 bits
-with the clamp of the leak shift at 15.
+``2^slip_len`` clocks. A slip counts when its error clock ``m`` is at most
+``qe`` (or ``qa - 1``), and for a sector with a slot every counted slip
+pulses ``slip_o`` with ``slip_slot_o``. ``slip_len`` = 0 turns counting
+off. ``X`` needs 45 bits with the clamp of the leak shift at 15.
 
 A run that starts fresh does not count slips. At a 0.1% offset its
 integrator learns the frequency on data, and while it does the loop phase
@@ -2227,7 +2240,9 @@ The front end uses the fields of ``srdc_pkg::fe_cfg_t``, latched per sector.
      - Timing loop shifts during tracking
    * - ``acq_len``
      - 16
-     - Acquisition length in clocks from the run start
+     - Acquisition length in clocks from the run start. It must cover the
+       rest of the preamble, because the tracking gains do not hold lock on
+       the 2T pattern.
    * - ``preamble_len``
      - 16
      - Preamble columns, used for the nominal extent
@@ -2405,7 +2420,7 @@ not all round one way.
 The beats of a sector's segment streams are numbered ``r = 0, 1, 2, ...`` in
 the order in which the streams are sent: segment 0's body and tail, then
 segment 1's warm-up, body and tail, and so on. A beat holds four consecutive
-steps of one stream, and only the last beat of the sector can hold fewer.
+steps of one stream, and only the last beat of a stream can hold fewer.
 Segment ``s`` loads the working copy from its table entry when ``s`` is 0 or
 its bank differs from that of segment ``s - 1``, and drops every pending
 update. Otherwise the working copy and its pending updates carry over from
@@ -2448,7 +2463,9 @@ For example, beat 0 of a sector (columns 0 to 3) first acts on beat 16
 (columns 64 to 67). A full segment 0 has beats 0 to 271, and its last update,
 from beat 255, applies at beat 271, the last tail beat. Segment 1 on the same
 bank then starts at beat 272 (column 960) with every update of segment 0
-applied. An asperity that erases columns 2,000 to 2,100 stops the updates of
+applied. In a sector of 1,030 columns, segment 0's stream has 1,030 steps
+and ends with beat 257 of two steps, and segment 1's stream starts at beat
+258. An asperity that erases columns 2,000 to 2,100 stops the updates of
 beats whose columns run from 1,992 to 2,111, so a 101-column erasure costs
 30 beats of adaptation.
 
@@ -2632,6 +2649,13 @@ rounded sample energies, capped at 1023:
    p_0[n] = min(1023, (x1[n]^2 + 8) >> 4)      (odd samples, N)
    p_1[n] = min(1023, (x0[n]^2 + 8) >> 4)      (even samples, F)
 
+In both modes, column ``n`` is excluded when any column from ``n - 2`` to
+``n + 2`` is erased, counting only columns 0 to ``L - 1``. An excluded column's products
+``p_0[n]`` and ``p_1[n]`` are taken as zero, because they rest on samples the
+front end has flagged. At 18 dB a clipped sample is erased in most windows,
+so a window cannot simply be dropped for one erased column. Both sums lose
+the same columns, and their ratio stays unbiased.
+
 The rest of this section is dual-reader mode. Each
 column gives a slicer decision for both detected tracks from a 3-tap filter
 over both lanes:
@@ -2687,13 +2711,6 @@ the estimate towards the current bin, so steps settle too slowly.
 
 Note that ``p_l[n]`` needs ``d[n+1]``, which needs ``x[n+2]``, so the
 products of a column are complete two columns after it.
-
-Column ``n`` is excluded when any column from ``n - 2`` to ``n + 2`` is
-erased, counting only columns 0 to ``L - 1``. An excluded column's products
-``p_0[n]`` and ``p_1[n]`` are taken as zero, because they rest on samples the
-front end has flagged. At 18 dB a clipped sample is erased in most windows,
-so a window cannot simply be dropped for one erased column. Both sums lose
-the same columns, and their ratio stays unbiased.
 
 Window sums and boxcar
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2840,7 +2857,7 @@ sector's context.
    * - 0x3000 + b * 8
      - ``LOWER_b``
      - Bits 15:0, unsigned Q4.12 (4096 is a ratio of 1). Bits 31:16 are
-       stored and ignored.
+       ignored.
    * - 0x3004 + b * 8
      - ``UPPER_b``
      - As ``LOWER_b``
@@ -2921,7 +2938,7 @@ holds:
      - At least one window of the sector made a decision
 
 A sector with no deciding window (conventional, shorter than 256 columns or
-erased throughout) has ``BIN_VALID`` clear and an empty
+erased throughout) has ``BIN_VALID`` clear, ``FINAL_BIN`` 0 and an empty
 histogram.
 
 Table design
