@@ -1621,6 +1621,11 @@ with a latency, because the insertion delay differs by about 100 ps between
 the corners and one latency cannot fit both. Ports that the interface
 specification budgets (``rst_ni``, the AFE, controller, AXI4-Stream and
 APB ports) stay on ``clk_i``, because in the top they are pins of the chip.
+The ingress takes the AFE pins under its own port name ``afe_i`` straight
+into its input register, so the constraints give ``afe_i`` the AFE budget
+from ``clk_i`` as well. Timed from one of the ingress's own flops, a sample
+that changes 60 ps after the edge would pass the hold check by the clock
+tree's insertion delay and still be caught a clock early in the chip.
 
 The engine shows the effect best, because its tree is 360 to 630 ps deep
 at the slow corner. After CTS and before any repair, ``make pnr-ports
@@ -1649,16 +1654,19 @@ Results per unit
 
 Each table below comes from ``make pnr`` with ``PNR_BLOCKS`` set to that one
 block. Slack is the worst at each corner, WC the slow and BC the fast one.
-The ingress, reassembly, output FIFO, SOVA and sequencer runs were made
-before the ports were timed from a flop and have not been repeated, and
-their run time and peak memory were not recorded. The estimator
+The reassembly, output FIFO, SOVA and sequencer runs were made before the
+ports were timed from a flop and have not been repeated, and their run time
+and peak memory were not recorded. The estimator
 (33,000 cells after synthesis), the registers (40,900), the LMS (about
 43,000), the FIR (138,900) and the front end (76,200) have not been laid
 out.
 
 The ingress (``make pnr PNR_BLOCKS=srdc_frontend.f:srdc_ingress:route``)
-goes through the whole flow with every net routed. Its routed netlist leaves
-reset with ``mark_o`` known when started from X in Icarus (``python3
+goes through the whole flow with every net routed, its AFE input timed from
+``clk_i`` with the AFE budget and its other ports from one of its own flops.
+After CTS the worst input hold is 6.9 ps at the slow corner and 14.3 ps at
+the fast one (``make pnr-ports``). Its routed netlist leaves reset with
+``mark_o`` known when started from X in Icarus (``python3
 dv/gl/run_reset_x.py srdc_ingress <netlist>``).
 
 .. list-table::
@@ -1671,23 +1679,26 @@ dv/gl/run_reset_x.py srdc_ingress <netlist>``).
      - route
      -
    * - Worst setup slack
-     - 124.6 ps
-     - 684.8 ps
+     - 29.3 ps
+     - 616.7 ps
    * - Worst hold slack
-     - 16.7 ps
-     - 23.9 ps
+     - 19.5 ps
+     - 9.1 ps
    * - Reset recovery and removal
-     - 1,102.3 ps and 18.4 ps
+     - 1,103.2 ps and 19.5 ps
      -
    * - Cells and utilization
-     - 8,472 in 1,072 um2, 41.4% of the core
+     - 8,444 in 1,072 um2, 41.4% of the core
      -
    * - Router DRC violations
      - 0
      -
    * - Power
-     - 6.1 mW
+     - 6.2 mW
      - 10.2 mW
+   * - Run time and peak memory
+     - 23 minutes, 3.3 GB
+     -
 
 The reassembly (``make pnr PNR_BLOCKS=srdc_detector.f:srdc_reassembly:route``)
 also routes.

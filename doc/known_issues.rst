@@ -51,8 +51,8 @@ Features not built or incomplete
        routing for lack of time. The sequencer has not been taken through detailed
        routing. The estimator, the registers, the LMS, the equalizer FIR
        and the front end have not been laid out, because the engine's
-       run took the time there was. The routed units predate the new port
-       timing. Every unit's synthesized netlist
+       run took the time there was. The reassembly and the output FIFO
+       were routed before the new port timing, the ingress after it. Every unit's synthesized netlist
        leaves reset with its control outputs known when started from X in
        Icarus, and passes its top-level test bit-exact with the model with
        its netlist in place of its RTL inside the RTL top (``make gl``, run
