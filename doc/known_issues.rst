@@ -195,7 +195,8 @@ unit runner, so they do not fail the run. Every one matches the model.
        and stays there past its sync mark. 9 of seeds 1 to 30 fail this way
        on the filtered plant at ADC gain 38, against 3 of 30 on the old
        plant. The plain and coverage builds used to draw different stimulus
-       for the same seed and now draw the same.
+       for the same seed and now draw the same. The case fails the same way
+       from random initial flop contents as from zero.
    * - ``asperity_relock_all`` seed 25 (``make test-top``)
      - Conventional lock before the asperity, see above.
    * - ``offset_track`` seeds 27 and 28, ``offset_track_srtr`` seeds 63 and
