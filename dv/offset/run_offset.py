@@ -17,9 +17,6 @@ FILES = ["rtl/srdc_pkg.sv", "rtl/srdc_eq_pkg.sv", "rtl/srdc_est_pkg.sv", "rtl/sr
 # Name, seed and number of random sectors after the directed ones
 RUNS = [("directed", 1, 0), ("random_a", 2, 24), ("random_b", 3, 24)]
 
-# Runs that may fail without failing the whole, each with its reason
-KNOWN_ISSUES = {}
-
 
 def build(build_dir, coverage):
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
@@ -75,8 +72,6 @@ def main():
         if ok:
             passed += 1
             print(f"PASS {name}: {message}")
-        elif name in KNOWN_ISSUES:
-            print(f"KNOWN ISSUE {name}: {message} [{KNOWN_ISSUES[name]}]")
         else:
             failed += 1
             print(f"FAIL {name}: {message}")
