@@ -340,12 +340,13 @@ Weaknesses
      - ``make slip-study`` has not been run again since the AFE filter and
        the loop changes, so the margins above are from the earlier plant.
    * - CI on fewer cores
-     - ``.ci/run`` took 24 minutes on a clean clone of an 8-core machine
-       that was running other builds (144 CPU-minutes of user and system
-       time). A 2-core machine would need about 75 minutes, within the 120
-       minutes CI allows but over the 45 aimed at. A mutant run stopped at its time
-       limit can take make's job slots with it, which lowers the
-       parallelism for the rest of the run.
+     - CI aims at half an hour. ``.ci/run`` took 24 minutes on a clean
+       clone of an 8-core machine that was running other builds (144
+       CPU-minutes of user and system time), which meets it. A 2-core
+       machine would need about 75 minutes, so the target is missed there by
+       45 minutes, although the run stays within the 120 minutes that CI
+       allows. A mutant run stopped at its time limit can take make's job
+       slots with it, which lowers the parallelism for the rest of the run.
    * - Macro behaviour
      - The RAM wrappers assume the ASAP7 macros hold their read data across
        write and idle cycles and use active-high enables. The Liberty files
