@@ -74,7 +74,7 @@ Targets missed or not measured
      - State
    * - Offset tracking
      - Not met. With steps at random columns and a seven-window decision,
-       ``offset_track`` settles 64.0% of 200 steps in dual-reader mode at
+       ``offset_track`` settles 63.5% of 200 steps in dual-reader mode at
        18 dB (``make test-long``, seed 28) and 76.7% of 30 (``make test``,
        seed 27). On the front end's lanes the slicer decisions are wrong
        about twice as often as on ideally sampled ones, and the float study
@@ -154,8 +154,13 @@ Targets missed or not measured
 Failing tests
 -------------
 
-These tests stay in the suite and are listed in ``dv/run_tests.py`` or the
-unit runner, so they do not fail the run. Every one matches the model.
+These tests stay in the suite and are listed by name and seed in
+``dv/run_tests.py`` or ``dv/timing/run_timing.py``. Each entry names the
+failure lines its run may leave, for example the bit-error check of one tag
+or the tracking rate. The run counts as a known issue only when every
+failure line it leaves is one of those and it otherwise ran to its end, so
+a time-out, an assertion, a model mismatch or a runner error still fails
+it. Every one matches the model.
 
 .. list-table::
    :header-rows: 1
@@ -209,11 +214,12 @@ unit runner, so they do not fail the run. Every one matches the model.
    * - ``make offset-study``
      - Exits 1 because both modes miss the offset-tracking target.
    * - ``obuf_hold`` seeds 78, 79 and 80 (``make test-top``)
-     - New. In each seed one clean dual-reader sector of 1,025 to 1,088
-       columns has 14 to 23 bit errors, spread over its first 800 columns,
-       against the limit of 5,800 ppm. In seed 79 it is the first sector of
-       its read, like ``no_desc`` seed 8. No engine waits for output room in
-       these seeds, so the bound that the test is for is not involved.
+     - New. Clean dual-reader sectors of 1,025 to 1,136 columns go over the
+       limit of 5,800 ppm. Seed 78 has one (tag 270, 23 bit errors in
+       2,146), and seeds 79 and 80 have three each, with 14 to 45 bit
+       errors. In seed 79 one of them is the first sector of its read, like
+       ``no_desc`` seed 8. No engine waits for output room in these seeds,
+       so the bound that the test is for is not involved.
    * - ``make fxloss``
      - Exits 1, see "Fixed-point loss on the whole chain".
 

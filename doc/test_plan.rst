@@ -431,11 +431,9 @@ outside either bound. Both limits are rounded to whole errors.
      - 81
 
 The float model loses lock in three of the four conventional sectors at
--0.1%. In the testbench two of the eight conventional entries (seeds 31
-and 36) lose lock, and they are listed as known issues in
-``dv/run_tests.py`` until the timing loop is fixed. The
-erased columns (0.5 to 1.3% of every clean sector, see the known issues)
-count as columns without errors, as in the testbench.
+-0.1%. In the testbench every conventional ``lock_hold`` entry holds
+lock. The erased columns (0.5 to 1.3% of every clean sector, see the known
+issues) count as columns without errors, as in the testbench.
 
 The figures come from ``python3 dv/model/srdc_float.py --clean --snr 30
 --freq 0.001 -0.001 --columns 32768 --sectors 4``. They were measured on

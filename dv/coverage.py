@@ -41,7 +41,7 @@ def top_level_runner():
 
 
 def known_issue(runner, name, seed):
-    return f"{name} {seed}" in runner.KNOWN_ISSUES or name in runner.KNOWN_ISSUES
+    return f"{name} {seed}" in runner.KNOWN_ISSUES
 
 
 def top_tests(requested):

@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import json
 import pathlib
+import re
 import shutil
 import subprocess
 import sys
@@ -27,61 +28,103 @@ TB_FILES = [
     "dv/tb/srdc_tb_top.sv",
 ]
 
-# Tests that may fail without failing the run, each with its reason, by name or by name and seed
-KNOWN_ISSUES = {
-    "offset_track": "the offset-tracking target is missed on the RTL in dual-reader mode (128 of 200 "
-                    "steps settled for seed 28, 23 of 30 for seed 27). On the front end's lanes the "
-                    "slicer decisions are wrong about twice as often as with ideal sampling, and the "
-                    "float study with the front end in the loop settles 62% of its steps against 94% "
-                    "with ideal sampling. "
-                    "Windows, bins and banks match the model.",
-    "offset_track_srtr": "the offset-tracking target is missed by far in SRTR mode. The even and odd "
-                         "energies differ by only about 3% over the bank range, so a bin is about 0.2% "
-                         "of ratio, and the float study settles 5.5% of its steps. Windows, bins and "
-                         "banks match the model.",
-    "offset_directed_srtr": "in SRTR mode the ratio of the first one to three windows moves by a bin or more "
-                            "at a fixed offset, so the bin moves before the step's window (bins 0, 1, 3, 6 "
-                            "in windows 0 to 3). Windows, bins and banks match the model.",
-}
+# Failure kinds that a known issue may excuse: a testbench check, a directed estimator condition on
+# the model's windows and the offset-tracking rate. A time-out, an assertion, a mismatch with the
+# model or a runner error always fails the run.
+EXCUSABLE = {"check", "directed", "tracking"}
+
+# Runs that may fail without failing the whole, by name and seed. Each gives its reason and the
+# failure lines it may leave, as a kind and a pattern that the whole line must match.
+KNOWN_ISSUES = {}
+
+
+def known(key, reason, kind, *patterns):
+    KNOWN_ISSUES[key] = {"reason": reason, "kind": kind, "patterns": patterns}
+
+
+# Offset tracking
+track_dual = (
+    "the offset-tracking target is missed on the RTL in dual-reader mode (127 of 200 steps settled "
+    "for seed 28, 23 of 30 for seed 27). On the front end's lanes the slicer decisions are wrong "
+    "about twice as often as with ideal sampling, and the float study with the front end in the "
+    "loop settles 62% of its steps against 94% with ideal sampling. Windows, bins and banks match "
+    "the model.")
+track_srtr = (
+    "the offset-tracking target is missed by far in SRTR mode. The even and odd energies differ by "
+    "only about 3% over the bank range, so a bin is about 0.2% of ratio, and the float study "
+    "settles 5.5% of its steps. Windows, bins and banks match the model.")
+TRACKING = r"offset tracking \d+ of {steps} steps settled \(\S+\), target 0\.95"
+known("offset_track 27", track_dual, "tracking", TRACKING.format(steps=30))
+known("offset_track 28", track_dual, "tracking", TRACKING.format(steps=200))
+known("offset_track_srtr 63", track_srtr, "tracking", TRACKING.format(steps=30))
+known("offset_track_srtr 64", track_srtr, "tracking", TRACKING.format(steps=200))
+
+known("offset_directed_srtr 62", (
+    "in SRTR mode the ratio of the first one to three windows moves by a bin or more at a fixed "
+    "offset, so the bin moves before the step's window (bins 0, 1, 3, 6 in windows 0 to 3). "
+    "Windows, bins and banks match the model."),
+    "directed", r"first move not in window 3: \[0, 1, 3, 6\]")
+
 # At 30 dB the SRTR ratio of seven windows spreads by about one bin, and no design of the words moves
-# this edge. The model matches.
-KNOWN_ISSUES["offset_switch_srtr 61"] = (
+# this edge
+known("offset_switch_srtr 61", (
     "the bank of segment 2 stays at bin 0 (segment banks 15, 0, 0, 4, 9, 12), because the window "
     "that ends segment 1 sums three windows at -0.2 nm with four at 0.38 nm, and its ratio (4088 in "
     "Q4.12) falls short of LOWER_S_1 + HYST_S (4092). The SRTR ratio of seven windows spreads by "
     "about one bin, while the table reads -0.2 nm and 0.38 nm at 30 dB within about 0.3 bins. "
     "Seeds 2, 3 and 26 switch at every boundary, 1, 4, 5, 25 and 61 do not, and every threshold "
     "design tried (18 dB, 30 dB, both pooled) puts LOWER_S_1 at 4089. Windows, bins and banks "
-    "match the model")
-KNOWN_ISSUES["asperity_relock_all 25"] = (
+    "match the model"),
+    "directed", r"segment banks \[15, 0, 0, 4, 9, 12\] do not switch at every boundary")
+
+known("asperity_relock_all 25", (
     "the first sector of the read (tag 256, conventional, 18 dB, +0.1%) drifts a bit off between "
     "columns about 400 and 2,000 while its loop learns the frequency offset from zero, and passes half "
     "a bit near column 1,150, before its asperity at column 1,596, so relock cannot be judged there. "
-    "The model matches, and the two later sectors relock right after their erased runs")
-KNOWN_ISSUES["lock_hold 56"] = (
+    "The model matches, and the two later sectors relock right after their erased runs"),
+    "check", r"srdc_tb_top\.measure_relock: tag 256: no relock within 512 columns of a 64-sample asperity")
+
+known("lock_hold 56", (
     "the sector (dual-reader, 30 dB, -0.1%) misses its sync mark with four mismatches, two over the "
-    "tolerance. The loop starts near the unstable point half a bit between two sample alignments and "
-    "leaves it so slowly at acquisition shift 7 that it still samples about half a bit off at the mark. "
-    "With the shift at 5, 6 or 8 it leaves the point early, to alignments a bit apart, and each matches "
-    "the mark with no mismatch. The model matches. A dual-reader acquisition shift of 6 raises the "
-    "mean error rate of 1,500-column first sectors at 24 dB in the model's lock study from 6.1e-3 to "
-    "7.2e-3, and the worst from 1.6e-2 to 5.9e-2")
-KNOWN_ISSUES["no_desc 8"] = (
+    "tolerance, so none of its columns are captured. The loop starts near the unstable point half a "
+    "bit between two sample alignments and leaves it so slowly at acquisition shift 7 that it still "
+    "samples about half a bit off at the mark. With the shift at 5, 6 or 8 it leaves the point "
+    "early, to alignments a bit apart, and each matches the mark with no mismatch. The model "
+    "matches. A dual-reader acquisition shift of 6 raises the mean error rate of 1,500-column first "
+    "sectors at 24 dB in the model's lock study from 6.1e-3 to 7.2e-3, and the worst from 1.6e-2 "
+    "to 5.9e-2"),
+    "check", r"srdc_tb_top\.test_lock_hold: tag 256: 0 of 32768 columns captured")
+
+# Bit errors over the per-mode limit in named sectors
+BIT_ERRORS = r"srdc_tb_top\.packet_check\.fail: tag {tag}: \d+ bit errors in {bits} bits"
+
+known("no_desc 8", (
     "the dual-reader first sector of the read (tag 257, 1,500 columns, zero offset) has 21 bit "
     "errors in 3,000, over the limit of 17, between columns 407 and 1,249, from the wide tracking "
     "gear of a run that starts a read. The model matches. Lowering only the integral shift, by one, in "
     "the dual-reader wide gear gives 9 errors but misses BER 1e-3 in make fxloss (1.11e-3 at 40 dB). "
     "Ending the dual-reader wide gear at 2 times acq_len passes fxloss and the lock study but leaves "
     "21 errors, just after the gear ends. Without the wide gear in dual-reader mode the whole chain "
-    "misses BER 1e-3 at 0.1% offset")
+    "misses BER 1e-3 at 0.1% offset"),
+    "check", BIT_ERRORS.format(tag=257, bits=3000))
 
-# New obuf_hold seeds whose short dual-reader sectors go over the bit-error limit. The model matches.
-for obuf_seed in (78, 79, 80):
-    KNOWN_ISSUES[f"obuf_hold {obuf_seed}"] = (
-        "one clean dual-reader sector of 1,025 to 1,088 columns has 14 to 23 bit errors (over the "
-        "three seeds), spread over its first 800 columns, against the limit of 5,800 ppm. In seed 79 "
-        "it is the first sector of its read, like no_desc 8. No engine waits for output room in these "
-        "seeds, so the bound under test is not involved. The model matches")
+# Short dual-reader sectors of obuf_hold over the bit-error limit
+obuf_note = ("The dual-reader limit is 5,800 ppm. No engine is ever without output room in these seeds, "
+             "so the bound under test is not involved, and the model matches")
+known("obuf_hold 78", (
+    "the clean sector of tag 270 (1,073 columns) has 23 bit errors in 2,146, at columns 123 to "
+    "758. " + obuf_note), "check", BIT_ERRORS.format(tag=270, bits=2146))
+known("obuf_hold 79", (
+    "three clean sectors go over the limit: tags 256 and 258 (1,025 columns, 18 bit errors in 2,050 "
+    "each) and tag 268 (1,073 columns, 45 in 2,146). Tag 256 is the first sector of its read, like "
+    "no_desc 8. " + obuf_note), "check",
+    BIT_ERRORS.format(tag=256, bits=2050), BIT_ERRORS.format(tag=258, bits=2050),
+    BIT_ERRORS.format(tag=268, bits=2146))
+known("obuf_hold 80", (
+    "three clean sectors go over the limit: tag 258 (1,088 columns, 14 bit errors in 2,176) and "
+    "tags 268 and 269 (1,136 columns, 34 and 24 in 2,272). " + obuf_note), "check",
+    BIT_ERRORS.format(tag=258, bits=2176), BIT_ERRORS.format(tag=268, bits=2272),
+    BIT_ERRORS.format(tag=269, bits=2272))
 
 # Status bits that a cut packet may add to what the model expects: TRUNCATED, OVERFLOW, FLUSHED,
 # NO_SLOT and ABANDONED, which depend on backpressure and pipeline timing the model does not see
@@ -395,9 +438,10 @@ def windows_before_cut(est, columns):
 
 def compare_estimator(folder, test, flushed, cut, overrun=None):
     """Segment banks, window reports and record fields against the model, then the directed
-    test's own conditions on the model's windows. The model does not see a sector cut in the
-    elastic buffer, so for such a sector (overrun, tag to kept columns) the reports and the
-    record are those of the windows before the cut and the segment banks a prefix."""
+    test's own conditions on the model's windows, as (kind, text) failures. The model does not
+    see a sector cut in the elastic buffer, so for such a sector (overrun, tag to kept columns)
+    the reports and the record are those of the windows before the cut and the segment banks a
+    prefix."""
     overrun = overrun or {}
     expected = json.loads((folder / "expected_bins.json").read_text())
     streams = {}
@@ -430,10 +474,11 @@ def compare_estimator(folder, test, flushed, cut, overrun=None):
             fields = {key: record[key] for key in ("final_bin", "bin_valid", "hist")}
             if fields != model:
                 problems.append(f"tag {tag}: record {fields}, model {model}")
-    problems += directed_checks(test["name"], expected, records)
+    failures = [("estimator", text) for text in problems]
+    failures += [("directed", text) for text in directed_checks(test["name"], expected, records)]
     if test["name"] in ("offset_track", "offset_track_srtr"):
-        problems += tracking_rate(folder, expected, reports)
-    return problems
+        failures += tracking_rate(folder, expected, reports)
+    return failures
 
 
 # Offset tracking target: bin within one of the truth from column 2,048 of a step to its end
@@ -451,7 +496,7 @@ def tracking_rate(folder, expected, reports):
         est = by_tag.get(tag)
         got = reports.get(tag, [])
         if est is None or len(got) != sum(b is not None for b in est["in_force"]):
-            problems.append(f"tag {tag}: window reports incomplete")
+            problems.append(("estimator", f"tag {tag}: window reports incomplete"))
             break
         in_force, held, index = [], est["bank_init"], 0
         for bin_model in est["in_force"]:
@@ -468,7 +513,8 @@ def tracking_rate(folder, expected, reports):
     (folder / "tracking.txt").write_text(f"{settled} of {total} steps settled, rate {rate:.3f}\n")
     print(f"offset tracking {folder.name}: {settled} of {total} steps settled, rate {rate:.3f}")
     if total == 0 or rate < TRACK_TARGET:
-        problems.append(f"offset tracking {settled} of {total} steps settled ({rate:.3f}), target {TRACK_TARGET}")
+        problems.append(("tracking", f"offset tracking {settled} of {total} steps settled ({rate:.3f}), "
+                                     f"target {TRACK_TARGET}"))
     return problems
 
 
@@ -500,11 +546,45 @@ def directed_checks(name, expected, records):
 def run_one(test, binary, banks_info, args):
     with SLOTS.slot():
         start = time.monotonic()
-        ok, message = run_checks(test, binary, banks_info, args)
-    return ok, f"{message} ({time.monotonic() - start:.0f} s)"
+        failures, summary = run_checks(test, binary, banks_info, args)
+    return failures, summary, time.monotonic() - start
+
+
+# A $error of the testbench or of an RTL assertion, as Verilator prints it
+ERROR_LINE = re.compile(
+    r"%Error: (?P<file>[^:\s]+):\d+: Assertion failed in (?P<scope>\S+): (?P<message>.*)")
+
+
+def simulation_failures(text, returncode):
+    """Failure lines of the simulation log as (kind, text). A check of the testbench's own files
+    counts in its error total, and anything else that prints %Error is an assertion or a
+    simulator error."""
+    failures = []
+    for line in text.splitlines():
+        if "%Error" not in line:
+            continue
+        error = ERROR_LINE.search(line)
+        if error is None:
+            failures.append(("simulator", line.strip()))
+        elif pathlib.Path(error["file"]).name.startswith("srdc_tb_"):
+            failures.append(("check", f"{error['scope']}: {error['message']}"))
+        else:
+            failures.append(("assertion", f"{error['file']}: {error['scope']}: {error['message']}"))
+    checks = sum(kind == "check" for kind, _ in failures)
+    total = re.search(r"^\d+ beats, (\d+) errors$", text, re.M)
+    verdict = re.search(r"^TEST (PASSED|FAILED): ", text, re.M)
+    if returncode != 0:
+        failures.append(("simulator", f"exit {returncode}"))
+    if verdict is None or total is None:
+        failures.append(("testbench", "no pass or fail line"))
+    elif int(total[1]) != checks or (verdict[1] == "FAILED") != (checks > 0):
+        failures.append(("testbench", f"TEST {verdict[1]} with {total[1]} errors counted and {checks} "
+                                      "error lines"))
+    return failures
 
 
 def run_checks(test, binary, banks_info, args):
+    """Failure lines of one run as (kind, text), none when it passes, and the checker's summary"""
     name, seed = test["name"], test["seed"]
     folder = BUILD / "tests" / f"{name}_{seed}"
     shutil.rmtree(folder, ignore_errors=True)
@@ -525,58 +605,61 @@ def run_checks(test, binary, banks_info, args):
         plusargs.append(f"+verilator+coverage+file+{folder / 'coverage.dat'}")
 
     # Simulation with the testbench's own checks
-    problems = []
     log = folder / "sim.log"
     try:
         with open(log, "w") as handle:
             result = subprocess.run([str(binary)] + plusargs, cwd=folder, stdout=handle,
                                     stderr=subprocess.STDOUT, timeout=args.timeout)
     except subprocess.TimeoutExpired:
-        return False, f"simulation timed out after {args.timeout} s"
+        return [("timeout", f"simulation timed out after {args.timeout} s")], ""
     text = log.read_text()
     summary = next((line for line in text.splitlines() if line.startswith("checker:")), "")
-    # An RTL assertion reports with %Error and lets the simulation go on, so it fails the test here
-    if result.returncode != 0 or "TEST PASSED" not in text or "TEST FAILED" in text or "%Error" in text:
-        errors = [line for line in text.splitlines() if "%Error" in line or "FAILED" in line]
-        problems.append("testbench: " + (errors[0] if errors else f"exit {result.returncode}"))
+    failures = simulation_failures(text, result.returncode)
     missing = [f for f in ("afe.bin", "desc.txt", "apb.txt", "out.txt") if not (folder / f).exists()]
     if missing:
-        return False, "; ".join(problems + ["missing " + ", ".join(missing)])
+        return failures + [("testbench", "missing " + ", ".join(missing))], summary
     if name in NUMBERED_TESTS:
-        numbers = media_numbers(folder / "out.txt")
-        if numbers:
-            problems.append("media sectors: " + "; ".join(numbers[:3]))
+        failures += [("media", line) for line in media_numbers(folder / "out.txt")[:3]]
 
     # Reference model on the same stimulus
     if args.no_model:
-        problems.append("model comparison not run")
-        return False, "; ".join(problems)
+        return failures + [("model", "comparison not run")], summary
     try:
         with open(folder / "model.log", "w") as handle:
             result = subprocess.run([sys.executable, str(MODEL), "run", str(folder)], cwd=ROOT,
                                     stdout=handle, stderr=subprocess.STDOUT, timeout=SIM_TIMEOUT)
     except subprocess.TimeoutExpired:
-        return False, "; ".join(problems + ["model timed out"])
+        return failures + [("model", "timed out")], summary
     if result.returncode != 0 or not (folder / "expected.txt").exists():
         lines = (folder / "model.log").read_text().strip().splitlines()
-        return False, "; ".join(problems + ["model failed: " + (lines[-1] if lines else "no output")])
+        return failures + [("model", "failed: " + (lines[-1] if lines else "no output"))], summary
     flushed, resets = reset_outcome(folder)
     if (folder / "out.txt").read_bytes() != (folder / "expected.txt").read_bytes():
         differences = compare(folder / "out.txt", folder / "expected.txt", "lenient" in test["options"],
                               flushed, resets)
-        if differences:
-            problems.append("model: " + "; ".join(differences[:3]))
-    slips = compare_slips(folder)
-    if slips:
-        problems.append("records: " + "; ".join(slips[:3]))
+        failures += [("model", line) for line in differences[:3]]
+    failures += [("records", line) for line in compare_slips(folder)[:3]]
     overrun = {p["tag"]: len(p["bytes"]) // 2 for p in packets(folder / "out.txt")
                if p["status"] & ST_OVERRUN and name in EB_CUT_TESTS}
-    estimator = compare_estimator(folder, test, flushed, "lenient" in test["options"] or resets > 0, overrun)
-    if estimator:
-        problems.append("estimator: " + "; ".join(estimator[:3]))
-    if problems:
-        return False, "; ".join(problems)
-    return True, summary
+    failures += compare_estimator(folder, test, flushed, "lenient" in test["options"] or resets > 0, overrun)
+    return failures, summary
+
+
+def known_issue(test, failures):
+    """The listed reason of a failed run when every failure line is of the listed kind and matches
+    one of its patterns"""
+    entry = KNOWN_ISSUES.get(f"{test['name']} {test['seed']}")
+    if entry is None or not failures or entry["kind"] not in EXCUSABLE:
+        return None
+    for kind, text in failures:
+        if kind != entry["kind"] or not any(re.fullmatch(pattern, text) for pattern in entry["patterns"]):
+            return None
+    return entry["reason"]
+
+
+def describe(failures, limit=4):
+    shown = "; ".join(f"{kind}: {text}" for kind, text in failures[:limit])
+    return shown + (f"; {len(failures) - limit} more" if len(failures) > limit else "")
 
 
 def main():
@@ -618,21 +701,24 @@ def main():
         futures = [pool.submit(run_one, t, binary, banks_info, args) for t in tests]
         for test, future in zip(tests, futures):
             try:
-                ok, message = future.result()
+                failures, summary, seconds = future.result()
+                took = f" ({seconds:.0f} s)"
             except Exception as error:  # a crash in the runner counts against the test
-                ok, message = False, f"runner error: {error}"
+                failures, summary, took = [("runner", f"error: {error}")], "", ""
             label = f"{test['name']} seed {test['seed']}"
-            reason = KNOWN_ISSUES.get(f"{test['name']} {test['seed']}", KNOWN_ISSUES.get(test["name"]))
-            if ok:
-                passed += 1
-                note = " (listed as a known issue, remove it)" if reason else ""
-                print(f"PASS {label}: {message}{note}")
-            elif reason:
+            listed = f"{test['name']} {test['seed']}" in KNOWN_ISSUES
+            reason = known_issue(test, failures)
+            if reason:
                 known += 1
-                print(f"KNOWN ISSUE {label}: {message} [{reason}]")
+                print(f"KNOWN ISSUE {label}: {describe(failures)}{took} [{reason}]")
+            elif not failures:
+                passed += 1
+                note = " (listed as a known issue, remove it)" if listed else ""
+                print(f"PASS {label}: {summary}{took}{note}")
             else:
                 failed += 1
-                print(f"FAIL {label}: {message}")
+                note = " (not the listed known issue)" if listed else ""
+                print(f"FAIL {label}: {describe(failures)}{note}{took}")
     if known:
         print(f"{known} known issues not counted as failures")
     print(f"{passed} passed, {failed} failed")
