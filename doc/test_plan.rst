@@ -149,10 +149,13 @@ Unit testbenches
        and scattered erased columns, both table copies, ``bank_auto`` clear,
        a conventional sector, an empty beat, a sector shorter than a window,
        a sector ending on an ``eos`` beat of ``ncol`` 0, and two runs of 24
-       random sectors at 14, 18 and 30 dB. Every window report and bank
-       entry is compared with the model, and the time from the beat carrying
-       the deciding column is checked on each (31 clocks to the report, one
-       more to the bank entry).
+       random sectors at 14, 18 and 30 dB. ``mode_three`` sends one
+       4,096-column dual-reader sector, with the offset stepped to 2.2 nm at
+       column 1,500, twice with the same samples, under descriptor mode 2 and
+       then 3, and both must give the mode-2 decisions and bank entries.
+       Every window report and bank entry is compared with the model, and
+       the time from the beat carrying the deciding column is checked on
+       each (31 clocks to the report, one more to the bank entry).
 
 Top-level tests
 ---------------

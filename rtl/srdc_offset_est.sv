@@ -48,12 +48,18 @@ module srdc_offset_est
   /* verilator lint_off UNUSEDSIGNAL */
   ctx_t open_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic open_dual;
+  logic open_srtr;
 
   assign beat_data = fe_valid_i && !fe_beat_i.empty && !fe_beat_i.hist;
   assign beat_hist = fe_valid_i && !fe_beat_i.empty && fe_beat_i.hist;
   assign beat_empty = fe_valid_i && fe_beat_i.empty;
   assign sector_open = beat_hist && !in_sector_q;
   assign open_ctx = ctx_i[fe_beat_i.slot];
+
+  // Mode 3 runs as dual-reader, as it does in the front end
+  assign open_srtr = open_ctx.desc.mode == ModeSrtr;
+  assign open_dual = open_ctx.desc.mode != ModeConv && !open_srtr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -133,7 +139,7 @@ module srdc_offset_est
       if (sector_open) begin
         ld_set_q  <= !par_q;
         ld_copy_q <= open_ctx.table_copy;
-        ld_srtr_q <= (open_ctx.desc.mode == ModeSrtr);
+        ld_srtr_q <= open_srtr;
       end
       if (ld_req) begin
         ld_busy_q <= (ld_idx != 3'(SetWords - 1));
@@ -160,8 +166,8 @@ module srdc_offset_est
 
   always_ff @(posedge clk_i) begin
     if (sector_open) begin
-      set_q[!par_q].dual       <= (open_ctx.desc.mode == ModeDual);
-      set_q[!par_q].srtr       <= (open_ctx.desc.mode == ModeSrtr);
+      set_q[!par_q].dual       <= open_dual;
+      set_q[!par_q].srtr       <= open_srtr;
       set_q[!par_q].bank_auto  <= open_ctx.desc.bank_auto;
       set_q[!par_q].bank_init  <= open_ctx.desc.bank_init;
       set_q[!par_q].table_copy <= open_ctx.table_copy;

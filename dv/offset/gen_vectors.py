@@ -89,6 +89,15 @@ def directed_cases(rng):
     return cases
 
 
+def mode_three_cases(rng):
+    """One dual-reader sector sent twice with the same samples, under descriptor mode 2 and then 3."""
+    sector = dict(mode="dual", length=4096, offsets=[(0, 0.0), (1500, 2.2)], bank_auto=1, bank_init=0, copy=0)
+    return [sector, dict(sector, desc_mode=3, same_samples=True)]
+
+
+CASE_SETS = {"directed": directed_cases, "mode_three": mode_three_cases}
+
+
 def random_cases(rng, count):
     cases = []
     for _ in range(count):
@@ -118,13 +127,13 @@ def beat_line(sector, first_col, flags, ncol, slot, x, erase, offset):
     return " ".join(str(v) for v in fields)
 
 
-def generate(folder, seed, random_count):
+def generate(folder, seed, random_count, case_set="directed"):
     rng = np.random.default_rng(seed)
     copies = table_copies()
     folder.mkdir(parents=True, exist_ok=True)
     (folder / "thr.txt").write_text("".join(f"{c} {i} {w:08x}\n" for c, words in enumerate(copies)
                                             for i, w in enumerate(words)))
-    cases = directed_cases(rng) + random_cases(rng, random_count)
+    cases = CASE_SETS[case_set](rng) + random_cases(rng, random_count)
     stimulus, expected = [], []
     seq = 0
     for index, case in enumerate(cases):
@@ -135,11 +144,13 @@ def generate(folder, seed, random_count):
             stimulus.append(f"I {SECTOR_GAP}")
             seq += 1
             continue
-        mode = MODES[case["mode"]]
+        desc_mode = case.get("desc_mode", MODES[case["mode"]])
+        mode = model.norm_mode(desc_mode)
         length = case["length"]
-        x = lanes(mode, case["offsets"], length, case.get("snr", 18.0), rng)
-        erase = erasures(length, case.get("bursts", []), case.get("scattered", 0), rng)
-        stimulus.append(f"S {slot} {mode} {case['bank_auto']} {case['bank_init']} {case['copy']}")
+        if not case.get("same_samples"):
+            x = lanes(mode, case["offsets"], length, case.get("snr", 18.0), rng)
+            erase = erasures(length, case.get("bursts", []), case.get("scattered", 0), rng)
+        stimulus.append(f"S {slot} {desc_mode} {case['bank_auto']} {case['bank_init']} {case['copy']}")
         stimulus.append(beat_line(index, -8, hist_flag, 4, slot, x, erase, 0))
         stimulus.append(beat_line(index, -4, hist_flag, 4, slot, x, erase, 4))
         beats = (length + COLS_PER_BEAT - 1) // COLS_PER_BEAT
@@ -175,4 +186,4 @@ def generate(folder, seed, random_count):
 
 if __name__ == "__main__":
     out = pathlib.Path(sys.argv[1])
-    print(generate(out, int(sys.argv[2]), int(sys.argv[3])))
+    print(generate(out, int(sys.argv[2]), int(sys.argv[3]), *sys.argv[4:5]))

@@ -14,8 +14,9 @@ FILES = ["rtl/srdc_pkg.sv", "rtl/srdc_eq_pkg.sv", "rtl/srdc_est_pkg.sv", "rtl/sr
          "rtl/srdc_offset_products.sv", "rtl/srdc_offset_windows.sv", "rtl/srdc_offset_dec.sv",
          "rtl/srdc_offset_est.sv", "dv/offset/srdc_offset_tb.sv"]
 
-# Name, seed and number of random sectors after the directed ones
-RUNS = [("directed", 1, 0), ("random_a", 2, 24), ("random_b", 3, 24)]
+# Name, seed, number of random sectors after the directed ones, and the directed set
+RUNS = [("directed", 1, 0, "directed"), ("random_a", 2, 24, "directed"), ("random_b", 3, 24, "directed"),
+        ("mode_three", 4, 0, "mode_three")]
 
 # Runs that may fail without failing the whole, each with its reason
 KNOWN_ISSUES = {}
@@ -33,9 +34,9 @@ def build(build_dir, coverage):
     return result.returncode == 0
 
 
-def run(build_dir, name, seed, random_count, coverage):
+def run(build_dir, name, seed, random_count, case_set, coverage):
     run_dir = build_dir / "run" / name
-    sectors, reports, entries = gen_vectors.generate(run_dir, seed, random_count)
+    sectors, reports, entries = gen_vectors.generate(run_dir, seed, random_count, case_set)
     cmd = [str(build_dir / "obj" / "Vtb"), f"+dir={run_dir}", f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
     if coverage:
         cmd.append(f"+verilator+coverage+file+{run_dir / 'coverage.dat'}")
@@ -70,8 +71,8 @@ def main():
         print(f"0 passed, {max(len(runs), 1)} failed")
         return 1
     passed = failed = 0
-    for name, seed, random_count in runs:
-        ok, message = run(build_dir, name, seed, random_count, args.coverage)
+    for name, seed, random_count, case_set in runs:
+        ok, message = run(build_dir, name, seed, random_count, case_set, args.coverage)
         if ok:
             passed += 1
             print(f"PASS {name}: {message}")
