@@ -1881,8 +1881,9 @@ Gate-level checks
 
 The synthesized netlist must pass one top-level test and, started from X in
 Icarus, leave reset with every control output known. The results below are
-for the RTL before the detector's structural bounds and the counted extent
-of a missed sector. The whole netlist
+for the RTL before the detector's structural bounds, the counted extent of a
+missed sector, the estimator's decode of mode 3 and the sector counters' drop
+of reports to a slot that is not live. The whole netlist
 (1.24 M cells) is far too slow for either, so ``make gl``
 (``dv/gl/run_gate_top.py``) checks it unit by unit. Each unit is synthesized
 alone with the flow's synthesis step from ``syn/config.mk``, as ``make synth

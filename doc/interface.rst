@@ -810,8 +810,12 @@ the same clock.
      - One offset-window decision, counted in the histogram and kept as the
        final bin
 
-Counter reports must name a live slot. Reports in the ``flush_o`` clock are
-ignored.
+A counter report must name a live slot, except while a datapath reset is
+pending (from the first ``flush_req_o`` clock through the ``flush_o`` clock).
+A reset can close the packet of a sector that is still on the media, and the
+front end and the estimator go on reporting for that sector's freed slot
+until ``flush_o``. Reports to a slot that is not live are ignored, so they
+never reach a record.
 
 Output stream
 -------------

@@ -99,7 +99,12 @@ Unit testbenches
        owed count must be clear from the first ``flush_req_o`` clock, and a
        read that starts 1,000 clocks into the flush must get no sector and
        be owed, so that its descriptor is retired ``DESC_LATE`` and the next
-       read pairs normally.
+       read pairs normally. ``dp_reset_late`` closes the packet of a
+       400-clock sector that is still on the media, and the front-end
+       stand-in sends every kind of counter report to its freed slot in each
+       clock until ``flush_o``. The closed packet's record must hold only the
+       reports before its ``sector_done_i``, and the next sector, which takes
+       the same slot, only its own.
        Every test also fails on an abort pulse while the front-end stand-in
        holds no sector.
    * - Timing recovery
@@ -139,8 +144,10 @@ Unit testbenches
      - ``make test-counters``
      - Erased columns, slips and one head-offset histogram bin driven past
        their limits on one slot, which must hold there while the
-       neighbouring slot stays clear, a clear in the clock of a report, and
-       the NCO's sector clock count held at its top after 2^20 clocks.
+       neighbouring slot stays clear, reports to a slot that is not live
+       during a pending flush, which must change nothing, a clear in the
+       clock of a report, and the NCO's sector clock count held at its top
+       after 2^20 clocks.
    * - Head-offset estimator
      - ``make test-offset``
      - Beats and table words from ``dv/offset/gen_vectors.py``, with the

@@ -8,7 +8,7 @@ module srdc_sector_counters
     input  logic                         clear_i,
     input  logic        [     SlotW-1:0] clear_slot_i,
     input  logic        [  NumSlots-1:0] live_i,
-    input  logic                         flush_i,
+    input  logic                         flush_pending_i,
     input  logic                         erase_inc_i,
     input  logic        [     SlotW-1:0] erase_slot_i,
     input  logic        [EraseColsW-1:0] erase_cols_i,
@@ -32,9 +32,12 @@ module srdc_sector_counters
   always_comb begin
     cnt_d = cnt_q;
     for (int s = 0; s < NumSlots; s++) begin
+      // Drop reports to a slot that is not live. A reset can close the packet of a sector that
+      // is still on the media, and the front end and the estimator report for its freed slot
+      // until flush_o.
       if (clear_i && clear_slot_i == SlotW'(s)) begin
         cnt_d[s] = '0;
-      end else begin
+      end else if (live_i[s]) begin
         if (erase_inc_i && erase_slot_i == SlotW'(s)) begin
           if (cnt_q[s].erase_cols > CntMax - SectorCntW'(erase_cols_i)) begin
             cnt_d[s].erase_cols = CntMax;
@@ -73,11 +76,12 @@ module srdc_sector_counters
 
   assign cnt_o = cnt_q;
 
-  // Reports only reach live slots, except from units still busy in the flush clock
-  `SRDC_ASSERT(EraseToLiveSlot, erase_inc_i |-> live_i[erase_slot_i] || flush_i, clk_i, rst_ni)
-  `SRDC_ASSERT(SlipToLiveSlot, slip_i |-> live_i[slip_slot_i] || flush_i, clk_i, rst_ni)
-  `SRDC_ASSERT(SyncToLiveSlot, sync_i |-> live_i[sync_slot_i] || flush_i, clk_i, rst_ni)
-  `SRDC_ASSERT(BinToLiveSlot, bin_i |-> live_i[bin_slot_i] || flush_i, clk_i, rst_ni)
+  // Reports only reach live slots, except while a flush is pending
+  `SRDC_ASSERT(EraseToLiveSlot, erase_inc_i |-> live_i[erase_slot_i] || flush_pending_i, clk_i,
+               rst_ni)
+  `SRDC_ASSERT(SlipToLiveSlot, slip_i |-> live_i[slip_slot_i] || flush_pending_i, clk_i, rst_ni)
+  `SRDC_ASSERT(SyncToLiveSlot, sync_i |-> live_i[sync_slot_i] || flush_pending_i, clk_i, rst_ni)
+  `SRDC_ASSERT(BinToLiveSlot, bin_i |-> live_i[bin_slot_i] || flush_pending_i, clk_i, rst_ni)
   `SRDC_ASSERT(EraseColsInBeat, erase_inc_i |-> erase_cols_i <= 3'd4, clk_i, rst_ni)
 
 endmodule

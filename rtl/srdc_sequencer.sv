@@ -427,7 +427,7 @@ module srdc_sequencer
       .clear_i(start && has_free),
       .clear_slot_i(free_slot),
       .live_i(live_q),
-      .flush_i(flush_o),
+      .flush_pending_i(flush_req_o || flush_o),
       .erase_inc_i(erase_inc_i),
       .erase_slot_i(erase_slot_i),
       .erase_cols_i(erase_cols_i),

@@ -15,6 +15,7 @@ module srdc_counters_tb;
   logic [SlotW-1:0] clear_slot_i = '0;
   logic [NumSlots-1:0] live_i = '1;
   logic flush_i = 1'b0;
+  logic flush_pending_i = 1'b0;
   logic erase_inc_i = 1'b0;
   logic [SlotW-1:0] erase_slot_i = '0;
   logic [EraseColsW-1:0] erase_cols_i = '0;
@@ -29,24 +30,24 @@ module srdc_counters_tb;
   sector_cnt_t [NumSlots-1:0] cnt_o;
 
   srdc_sector_counters u_dut (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (clear_i),
-      .clear_slot_i(clear_slot_i),
-      .live_i      (live_i),
-      .flush_i     (flush_i),
-      .erase_inc_i (erase_inc_i),
-      .erase_slot_i(erase_slot_i),
-      .erase_cols_i(erase_cols_i),
-      .slip_i      (slip_i),
-      .slip_slot_i (slip_slot_i),
-      .sync_i      (sync_i),
-      .sync_found_i(sync_found_i),
-      .sync_slot_i (sync_slot_i),
-      .bin_i       (bin_i),
-      .bin_slot_i  (bin_slot_i),
-      .bin_value_i (bin_value_i),
-      .cnt_o       (cnt_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear_i),
+      .clear_slot_i   (clear_slot_i),
+      .live_i         (live_i),
+      .flush_pending_i(flush_pending_i),
+      .erase_inc_i    (erase_inc_i),
+      .erase_slot_i   (erase_slot_i),
+      .erase_cols_i   (erase_cols_i),
+      .slip_i         (slip_i),
+      .slip_slot_i    (slip_slot_i),
+      .sync_i         (sync_i),
+      .sync_found_i   (sync_found_i),
+      .sync_slot_i    (sync_slot_i),
+      .bin_i          (bin_i),
+      .bin_slot_i     (bin_slot_i),
+      .bin_value_i    (bin_value_i),
+      .cnt_o          (cnt_o)
   );
 
   // NCO idle between sectors, so only its sector clock count moves
@@ -140,6 +141,29 @@ module srdc_counters_tb;
     @(posedge clk_i);
     check(cnt_o[Slot].sync_valid && cnt_o[Slot].sync_found, "sync result");
     check(cnt_o[Slot+1] == '0, "neighbouring slot counted");
+
+    // Reports to a slot freed during a pending flush are dropped
+    live_i[Slot+1]  <= 1'b0;
+    flush_pending_i <= 1'b1;
+    erase_inc_i     <= 1'b1;
+    erase_slot_i    <= SlotW'(Slot + 1);
+    erase_cols_i    <= 3'd4;
+    slip_i          <= 1'b1;
+    slip_slot_i     <= SlotW'(Slot + 1);
+    sync_i          <= 1'b1;
+    sync_slot_i     <= SlotW'(Slot + 1);
+    bin_i           <= 1'b1;
+    bin_slot_i      <= SlotW'(Slot + 1);
+    bin_value_i     <= BinW'(7);
+    repeat (3) @(posedge clk_i);
+    erase_inc_i     <= 1'b0;
+    slip_i          <= 1'b0;
+    sync_i          <= 1'b0;
+    bin_i           <= 1'b0;
+    flush_pending_i <= 1'b0;
+    live_i[Slot+1]  <= 1'b1;
+    @(posedge clk_i);
+    check(cnt_o[Slot+1] == '0, "report to a slot that is not live counted");
 
     // A clear wins over a report in the same clock
     clear_i      <= 1'b1;

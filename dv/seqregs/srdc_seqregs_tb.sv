@@ -274,13 +274,17 @@ module srdc_seqregs_tb;
   int out_latency = 8;
   bit out_hold = 0;
   bit out_open_head = 0;
+  bit out_open_media = 0;
   int ack_delay = 3;
+  int close_gap = 0;
+  int late_reports = 0;
 
   bit fe_in, fe_ctx_ok, fe_has_slot;
   int fe_slot, fe_tag, fe_status, fe_ext, fe_step;
   int unsigned fe_start;
   int flush_wait;
   bit flush_closed;
+  bit fe_closed;
 
   assign retire_ready = !fe_in || !fe_ctx_ok;
 
@@ -329,6 +333,7 @@ module srdc_seqregs_tb;
       flush_ack <= 0;
       flush_wait <= 0;
       flush_closed <= 0;
+      fe_closed <= 0;
       pkt_q.delete();
     end else begin
       sec_end <= 0;
@@ -348,6 +353,7 @@ module srdc_seqregs_tb;
         pkt_q.delete();
         flush_wait   <= 0;
         flush_closed <= 0;
+        fe_closed    <= 0;
       end else begin
         // Front end
         if (retire_valid && retire_ready) begin
@@ -365,6 +371,7 @@ module srdc_seqregs_tb;
           fe_slot <= int'(sec_slot);
           fe_status <= int'(sec_status);
           fe_ctx_ok <= sec_ctx_valid;
+          fe_closed <= 0;
           fe_step <= 0;
           if (sec_ctx_valid) begin
             fe_tag <= int'(sec_tag);
@@ -384,7 +391,21 @@ module srdc_seqregs_tb;
         end else if (fe_in && fe_ctx_ok) begin
           if (sec_end) begin
             fe_in <= 0;
-            push_packet(fe_has_slot, fe_slot, fe_tag, fe_status, fe_ext);
+            if (!fe_closed) push_packet(fe_has_slot, fe_slot, fe_tag, fe_status, fe_ext);
+          end else if (fe_closed) begin
+            // The reset closed this sector's packet, and its reports go on until flush_o
+            late_reports <= late_reports + 1;
+            erase_inc <= 1;
+            erase_slot <= 3'(fe_slot);
+            erase_cols <= 3'd4;
+            slip <= 1;
+            slip_slot <= 3'(fe_slot);
+            sync <= 1;
+            sync_slot <= 3'(fe_slot);
+            sync_found <= 1;
+            bin <= 1;
+            bin_slot <= 3'(fe_slot);
+            bin_value <= 4'd15;
           end else begin
             if (cyc + 2 >= fe_start + fe_ext) sec_end <= 1;
             if (fe_has_slot) begin
@@ -434,6 +455,20 @@ module srdc_seqregs_tb;
             columns_of[pkt_q[0].tag] = pkt_q[0].columns;
             void'(pkt_q.pop_front());
             flush_closed <= 1;
+          end else if (out_open_media && !flush_closed && fe_in && fe_ctx_ok && fe_has_slot) begin
+            // The open packet is the sector still on the media
+            sector_done <= 1;
+            sector_done_info <= '{
+                has_slot: 1'b1,
+                slot: 3'(fe_slot),
+                tag: 16'(fe_tag),
+                status: 8'(fe_status | Truncated),
+                columns: 16'(cyc - fe_start)
+            };
+            columns_of[fe_tag] = int'(cyc - fe_start);
+            flush_closed <= 1;
+            fe_closed <= 1;
+            flush_wait <= flush_wait - close_gap;
           end else begin
             flush_ack <= 1;
           end
@@ -647,8 +682,10 @@ module srdc_seqregs_tb;
     desc_q.delete();
     out_hold = 0;
     out_open_head = 0;
+    out_open_media = 0;
     out_latency = 8;
     ack_delay = 3;
+    close_gap = 0;
     bank_req = 0;
     thr_req = 0;
     overflow_cols = 0;

@@ -814,6 +814,33 @@ task automatic test_hw_reset();
   check_records('{rec(223)}, "hw reset");
 endtask
 
+// Datapath reset that closes the packet of a sector still on the media. The front end goes on
+// reporting for the freed slot until flush_o, and the next sector in that slot must count only
+// its own reports.
+task automatic test_dp_reset_late();
+  out_open_media = 1;
+  close_gap = 8;
+  push_desc(240, 400, 1);
+  tick(3);
+  read_gate = 1;
+  while (start_log.size() < 1) tick();
+  tick(30);
+  late_reports = 0;
+  wr(AddrCtrl, 32'h1);
+  wait_cycles_until(100, flush, "flush pulse");
+  if (late_reports <= close_gap)
+    fail($sformatf("%0d reports after the closing beat, expected more than %0d", late_reports,
+                   close_gap));
+  out_open_media = 0;
+  read_gate = 0;
+  tick(5);
+  run_read('{241}, '{40});
+  wait_idle();
+  expect_eq("slot of the closed sector", start_slot[0], 0);
+  expect_eq("slot of the next sector", start_slot[1], 0);
+  check_records('{rec(240, Truncated), rec(241)}, "dp reset late reports");
+endtask
+
 // Global counters, per-sector counters and interrupts
 task automatic test_counters();
   logic [31:0] d;
@@ -1201,6 +1228,7 @@ task automatic run_one(input string name, input string only);
     "dp_reset": test_dp_reset();
     "dp_reset_idle": test_dp_reset_idle();
     "dp_reset_slots": test_dp_reset_slots();
+    "dp_reset_late": test_dp_reset_late();
     "hw_reset": test_hw_reset();
     "counters": test_counters();
     "random": test_random();
@@ -1231,7 +1259,8 @@ task automatic run_all(input string only);
       "counters",
       "random",
       "deadline",
-      "pair_lost"
+      "pair_lost",
+      "dp_reset_late"
   };
   bit found = (only == "");
   foreach (names[i]) begin
