@@ -277,6 +277,7 @@ module srdc_engine_acs
 `ifndef SYNTHESIS
   logic           conv_masked;
   logic           runner_masked;
+  logic           runner_conv_q;
   logic [PmW-1:0] pm_spread;
 
   always_comb begin
@@ -285,6 +286,16 @@ module srdc_engine_acs
     for (int s = 0; s < NumStates; s++) begin
       conv_masked |= dec_d[s][1];
       runner_masked |= rdec_q[s][1];
+    end
+  end
+
+  // Runner-up choices have no reset, so their conventional flag is a reset flop
+  // rather than a past value that reaches back before the reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      runner_conv_q <= 1'b0;
+    end else begin
+      runner_conv_q <= conv_q;
     end
   end
 
@@ -310,7 +321,7 @@ module srdc_engine_acs
   end
 
   `SRDC_ASSERT(ConvNoMaskedWinner, acs_valid_i && acs_conv_i |-> !conv_masked, clk_i, rst_ni)
-  `SRDC_ASSERT(ConvNoMaskedRunnerUp, $past(conv_q) |-> !runner_masked, clk_i, rst_ni)
+  `SRDC_ASSERT(ConvNoMaskedRunnerUp, runner_conv_q |-> !runner_masked, clk_i, rst_ni)
   `SRDC_ASSERT(MetricSpreadInRange, pm_spread < PmW'(2 ** (PmW - 1)), clk_i, rst_ni)
   `SRDC_ASSERT(DecisionKnown, acs_valid_i |-> !$isunknown(acs_step0_i) && !$isunknown(acs_conv_i),
                clk_i, rst_ni)

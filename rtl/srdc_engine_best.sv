@@ -62,7 +62,21 @@ module srdc_engine_best
 
   assign best_o = best_q;
 
-  `SRDC_ASSERT(BestStateReal, $past(conv_i, Latency) |-> (best_o[3] == 1'b0) && (best_o[1] == 1'b0),
+`ifndef SYNTHESIS
+  // The tree has no reset, so the check follows the conventional flag of each
+  // level down a reset chain and starts only with entries taken after reset.
+  logic [Latency-1:0] conv_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      conv_q <= '0;
+    end else begin
+      conv_q <= {conv_q[Latency-2:0], conv_i};
+    end
+  end
+
+  `SRDC_ASSERT(BestStateReal, conv_q[Latency-1] |-> (best_o[3] == 1'b0) && (best_o[1] == 1'b0),
                clk_i, rst_ni)
+`endif
 
 endmodule
