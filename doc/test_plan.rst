@@ -76,7 +76,11 @@ Unit testbenches
        FIFO and its reserve, so the reassembly stops. The engines must wait
        for output areas and the stimulus for record places, and every packet
        must be bit-exact, cut with ``OVERFLOW``, or shaped right with
-       ``OVERRUN``.
+       ``OVERRUN``. ``det_short_reset_0`` to ``det_short_reset_3`` hold the
+       first reset for zero to three clock edges (zero releases it before the
+       first edge) and send nothing for 300 to 500 clocks after it, so every
+       assertion must hold while the pipelines without reset still carry
+       their power-up contents.
    * - Sequencer and registers
      - ``make test-seqregs``
      - Every register's reset value and access, unmapped and refused

@@ -73,6 +73,11 @@ DET_TESTS = [
     ("det_flush", "--seed 17 --sectors 14 --max-len 2500 --flush-after 7", "+seed=17 +flush_delay=1500", []),
     ("det_flush_early", "--seed 18 --sectors 12 --max-len 4000 --flush-after 6", "+seed=18 +flush_delay=20", ["--expect-cut"]),
     ("det_full_rate", "--seed 16 --lengths 9000,9000,4096", "+seed=16 +gap_pct=0 +ready_pct=100", []),
+    # Reset of zero to three clocks from random flop contents, then a quiet spell before the first beat
+    ("det_short_reset_0", "--seed 20 --sectors 12 --max-len 1500 --empty-pct 20", "+seed=20 +reset_clocks=0 +quiet_clocks=400", []),
+    ("det_short_reset_1", "--seed 21 --sectors 12 --max-len 1500 --empty-pct 20", "+seed=21 +reset_clocks=1 +quiet_clocks=400", []),
+    ("det_short_reset_2", "--seed 22 --sectors 12 --max-len 1500 --empty-pct 20", "+seed=22 +reset_clocks=2 +quiet_clocks=300", []),
+    ("det_short_reset_3", "--seed 23 --sectors 12 --max-len 1500 --empty-pct 20", "+seed=23 +reset_clocks=3 +quiet_clocks=500", []),
     # Output held while slotless empty sectors fill the output FIFO and its closing-beat reserve, so
     # the reassembly stops, the engines wait for output room and the dispatch for record places
     ("det_hold", "--seed 19 --no-slot-empties --lengths " + ",".join(["0"] * 300 + ["4096"] * 3 + ["2000"] + ["0"] * 60),

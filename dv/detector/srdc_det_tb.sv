@@ -19,6 +19,8 @@ module srdc_det_tb;
   int unsigned ready_pct = 90;
   int unsigned hold_from = 0;
   int unsigned hold_clocks = 0;
+  int unsigned reset_clocks = 5;
+  int unsigned quiet_clocks = 3;
   int unsigned claim_waits = 0;
   int unsigned engine_waits = 0;
   string run_dir = ".";
@@ -241,6 +243,8 @@ module srdc_det_tb;
     void'($value$plusargs("flush_delay=%d", flush_delay));
     void'($value$plusargs("hold_from=%d", hold_from));
     void'($value$plusargs("hold_clocks=%d", hold_clocks));
+    void'($value$plusargs("reset_clocks=%d", reset_clocks));
+    void'($value$plusargs("quiet_clocks=%d", quiet_clocks));
     void'($urandom(seed));
     fd = $fopen({run_dir, "/stim.txt"}, "r");
     fd_out = $fopen({run_dir, "/out.txt"}, "w");
@@ -254,7 +258,7 @@ module srdc_det_tb;
       lines = 0;
       while ($fgets(line, fd) != 0) lines++;
       $rewind(fd);
-      cycle_limit = CycleBase + flush_delay + hold_from + hold_clocks + lines * CyclesPerLine * 100 /
+      cycle_limit = CycleBase + reset_clocks + quiet_clocks + flush_delay + hold_from + hold_clocks + lines * CyclesPerLine * 100 /
           (gap_pct >= 100 ? 1 : 100 - gap_pct) * 100 / (ready_pct == 0 ? 1 : ready_pct);
     end
 
@@ -264,9 +268,14 @@ module srdc_det_tb;
     flush_req = 1'b0;
     eq_beat = '0;
     eq_hdr = '0;
-    repeat (5) @(negedge clk);
+    // Zero clocks releases the reset before the first rising edge
+    if (reset_clocks == 0) begin
+      #2;
+    end else begin
+      repeat (reset_clocks) @(negedge clk);
+    end
     rst_n = 1'b1;
-    repeat (3) @(negedge clk);
+    repeat (quiet_clocks) @(negedge clk);
 
     while ($fscanf(
         fd, "%s", kind
