@@ -17,6 +17,7 @@ FE_FIELDS = [
     "sync_win_len", "r1_phase", "slip_thresh", "slip_len",
 ]
 END_LATENCY = 20
+ABORT_GAP = 16
 # The loop's step for sector clock q leaves the loop in clock start + q + STEP_LAG
 STEP_LAG = 8
 ST_SYNC_MISS = 1
@@ -52,6 +53,21 @@ def read_beats(run_dir):
     return beats
 
 
+def run_clocks(sectors):
+    """Sector clock qv of every run: the context is valid, and the most recent abort is at least
+    ABORT_GAP clocks back. A reset forgets the abort."""
+    last_abort = None
+    for s in sectors:
+        qv = s["ctx"]
+        if last_abort is not None:
+            qv = max(qv, last_abort + ABORT_GAP - s["start"])
+        s["qv"] = qv
+        if s["cut"]:
+            last_abort = None
+        elif s["abort"] >= 0:
+            last_abort = s["start"] + s["abort"]
+
+
 def read_steps(run_dir):
     path = run_dir / "steps.txt"
     if not path.exists():
@@ -66,6 +82,7 @@ def compare(run_dir):
     afe = np.transpose(afe, (1, 0, 2))
     sectors = read_sectors(run_dir)
     beats = read_beats(run_dir)
+    run_clocks(sectors)
     failures = []
     # The testbench never sets LAST, so the loop integrator runs on from sector to sector until
     # an abort, a reset or a sector that starts at a gate rise
@@ -81,13 +98,13 @@ def compare(run_dir):
             continue
         stop = start + (qa + 64 if qa is not None else s["end"] - start + 64)
         exp = model.frontend_sector(afe[:, start:stop, :], s["cfg"], s["mode"], s["length"],
-                                    qv=s["ctx"], qa=qa, integ0=integ or 0,
+                                    qv=s["qv"], qa=qa, integ0=integ or 0,
                                     carried=integ is not None and learned and same_step,
                                     fresh=integ is None)
         integ = None
         if qa is None and n + 1 < len(sectors):
             nxt = sectors[n + 1]
-            integ, learned = model.carry_integ(exp, nxt["start"] + nxt["ctx"] - start) or (None, False)
+            integ, learned = model.carry_integ(exp, nxt["start"] + nxt["qv"] - start) or (None, False)
             same_step = nxt["cfg"]["nco_step"] == s["cfg"]["nco_step"]
             if nxt["first"]:
                 integ = None

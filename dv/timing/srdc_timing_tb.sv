@@ -369,6 +369,7 @@ module srdc_timing_tb;
   int late_errs[MaxSectors];
   int lane_checked[MaxSectors];
   bit closed_seen[MaxSectors];
+  longint abort_clk[MaxSectors];
   status_t status_seen[MaxSectors];
   bit empty_seen[MaxSectors];
   bit hist_ok[MaxSectors];
@@ -389,6 +390,31 @@ module srdc_timing_tb;
   int rtl_fd;
   int step_fd;
   int dbg_fd;
+
+  // A sector aborted in or before the clock its context becomes valid has no packet
+  function automatic bit paired(int s);
+    return sectors[s].abort_at < 0 || sectors[s].abort_at > sectors[s].ctx_delay;
+  endfunction
+
+  // Sector clock of the run start, at least 16 clocks after the most recent abort. A reset
+  // forgets the aborts before it.
+  function automatic longint run_clock(int s);
+    longint qv;
+    qv = longint'(sectors[s].ctx_delay);
+    for (int k = 0; k < s; k++) begin
+      if (sectors[k].flush_at >= 0 || sectors[k].reset_at >= 0) begin
+        qv = longint'(sectors[s].ctx_delay);
+      end else if (abort_clk[k] >= 0 && abort_clk[k] + AbortGap - start_clk[s] > qv) begin
+        qv = abort_clk[k] + AbortGap - start_clk[s];
+      end
+    end
+    return qv;
+  endfunction
+
+  // Paired, but aborted before its run starts
+  function automatic bit aborted_idle(int s);
+    return paired(s) && sectors[s].abort_at >= 0 && longint'(sectors[s].abort_at) <= run_clock(s);
+  endfunction
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
@@ -428,7 +454,10 @@ module srdc_timing_tb;
       if ($signed(dut.u_timing.u_loop.integ_q) == -(1 <<< (IntegW - 1))) integ_bottom_clocks++;
       if (sec_start_i) start_clk[cur_sector] = clk_count;
       if (sec_end_o) end_clk[cur_sector] = clk_count;
-      if (sec_abort_i) end_clk[cur_sector] = -1;
+      if (sec_abort_i) begin
+        end_clk[cur_sector]   = -1;
+        abort_clk[cur_sector] = clk_count;
+      end
       if (dut.u_timing.u_sync.any_match && !dut.u_timing.u_sync.seen) begin
         sync_lanes[dut.u_timing.u_sync.lane]++;
       end
@@ -440,11 +469,21 @@ module srdc_timing_tb;
     if (rst_ni && fe_valid_o) begin
       fe_beat_t b;
       b = fe_beat_o;
+      while (out_sector < num_sectors && !paired(out_sector)) out_sector++;
       if (b.empty && !b.has_slot && int'(b.tag) >= 16'hF000) begin
+        int after;
+        // A retire offered after sector s leaves behind it, one offered while s waits ahead of it
+        after = int'(b.tag[7:0]) + ((b.tag[11:8] == 4'h0) ? 1 : 0);
         retire_beats++;
         if (out_sector < num_sectors && beats_seen[out_sector] != 0) begin
           $display("ERROR: retire beat inside sector %0d", out_sector);
           errors++;
+        end
+        for (int k = 0; k < num_sectors; k++) begin
+          if (paired(k) && !cut[k] && (k < after) != closed_seen[k]) begin
+            $display("ERROR: retire %0h out of order with sector %0d", b.tag, k);
+            errors++;
+          end
         end
       end else if (out_sector >= num_sectors) begin
         $display("ERROR: beat after the last sector");
@@ -470,6 +509,7 @@ module srdc_timing_tb;
         if (b.empty) begin
           empty_seen[s]  = 1'b1;
           status_seen[s] = b.status;
+          closed_seen[s] = 1'b1;
           if (!(b.sos && b.eos && b.ncol == 0)) begin
             $display("ERROR: sector %0d empty beat malformed", s);
             errors++;
@@ -511,6 +551,7 @@ module srdc_timing_tb;
           beats_seen[s]++;
           if (b.eos) begin
             status_seen[s] = b.status;
+            closed_seen[s] = 1'b1;
             out_sector++;
           end else if (b.ncol != 4) begin
             $display("ERROR: sector %0d short beat before eos", s);
@@ -576,6 +617,7 @@ module srdc_timing_tb;
           if (c == sectors[s].flush_at) flush_i = 1'b1;
           if (c == sectors[s].reset_at) rst_ni = 1'b0;
           sec_ctx_valid_i = 1'b0;
+          for (int k = 0; k <= s; k++) cut[k] = !closed_seen[k] && paired(k);
           cut[s] = 1'b1;
           repeat (3) @(negedge clk_i);
           flush_i = 1'b0;
@@ -608,9 +650,7 @@ module srdc_timing_tb;
         retire_tag_i = 16'hF000 + 16'(s);
         retire_status_i = status_t'(1 << StAbandoned);
         retire_valid_i = 1'b1;
-        do begin
-          @(negedge clk_i);
-        end while (!retire_ready_o);
+        while (!retire_ready_o) @(negedge clk_i);
         @(negedge clk_i);
         retire_valid_i = 1'b0;
       end
@@ -853,6 +893,18 @@ module srdc_timing_tb;
                  beats_seen[s]);
         continue;
       end
+      if (!paired(s)) begin
+        if (beats_seen[s] != 0 || empty_seen[s] || sync_seen[s] != 0) begin
+          $display("ERROR: sector %0d without context sent a beat or a sync result", s);
+          errors++;
+        end
+        $display("sector %0d tag %0d aborted before its context", s, sectors[s].tag);
+        continue;
+      end
+      if (aborted_idle(s) && sync_seen[s] != 0) begin
+        $display("ERROR: sector %0d aborted before its run sent %0d sync results", s, sync_seen[s]);
+        errors++;
+      end
       expect_status = sectors[s].has_slot ? '0 : status_t'(1 << StNoSlot);
       expect_data   = sectors[s].has_slot && !sectors[s].destroy_mark;
       expect_cols   = sectors[s].length;
@@ -919,6 +971,7 @@ module srdc_timing_tb;
       $display("ERROR: the acquisition never reached the step clamp");
       errors++;
     end
+    while (out_sector < num_sectors && !paired(out_sector)) out_sector++;
     if (out_sector != num_sectors) begin
       $display("ERROR: %0d of %0d sectors closed", out_sector, num_sectors);
       errors++;
@@ -1016,6 +1069,7 @@ module srdc_timing_tb;
     adc_index = 0;
     phase_now = 0.13;
     out_sector = 0;
+    for (int k = 0; k < MaxSectors; k++) abort_clk[k] = -1;
     afe_fd = 0;
     rtl_fd = 0;
     dbg_fd = 0;
