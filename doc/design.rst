@@ -47,6 +47,19 @@ clock, with the instants of the first ``2 * qv + 21`` clocks counted twice
 to stand in for the part of the sector before its run, and a compare of the
 sector clock with the end of the sync window.
 
+A sector's markers travel with its samples, 19 clocks from the ports to the
+column assembly, so an aborted sector closes there well after its abort. A
+sector paired in that time can be aborted itself before its run starts. It
+has no clocks in the pipeline to carry its empty beat, so the timing block
+keeps its tag and slot from the pairing and puts the beat into the
+assembly's queue of empty packets at the abort, where retired descriptors
+wait too. Each entry leaves once the sectors that ran before it have closed.
+The queue has 16 entries. Only the one aborted sector ahead can hold it, and
+that sector closes at most 29 clocks after its abort (the pipeline and eight
+beats of the sample ring). A sector can be aborted at most every second
+clock, so no more than 14 entries wait. The timing case ``abort_burst``
+aborts 16 one-sector reads in a row behind a truncated sector and queues 10.
+
 Whole-chain error floor
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1366,9 +1379,9 @@ sector still ends with exactly one ``TLAST``.
 Nothing behind the sequencer can push back on a sector, so we bound the
 sectors instead. The sequencer takes a descriptor only when it can still track
 the sector it will become, which caps the sectors in flight at 32. Every
-per-sector store downstream is sized for that cap: the elastic buffer's sector
-records, the 48-entry dispatch-order FIFO and the 34 reserved entries of the
-output FIFO. A flood of empty sectors behind a stalled output therefore waits
+per-sector store behind the front end is sized for that cap: the elastic
+buffer's sector records, the 48-entry dispatch-order FIFO and the 34 reserved
+entries of the output FIFO. A flood of empty sectors behind a stalled output therefore waits
 at the descriptor port and in the retire path, and the reassembly never waits
 for a closing-beat place.
 

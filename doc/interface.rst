@@ -2098,6 +2098,11 @@ outcome depends on how far the sector got:
    * - After ``qe``
      - The sector's beats and status are those of a normal end
 
+A sector whose context was valid before ``qa`` but whose run had not started,
+because it still waited out the 16 clocks after an earlier abort, counts as
+before column 0. It gets its empty beat with ``TRUNCATED`` and sends no
+``sync_o``.
+
 An aborted sector never asserts ``sec_end_o`` after the clock of
 ``sec_abort_i``, also when its extent ended before the abort and
 ``sec_end_o`` was still on its way. The abort is then the sector's only end.
@@ -2115,12 +2120,12 @@ A descriptor without a sector on the media comes in on ``retire_valid_i``
 with ``retire_tag_i`` and ``retire_status_i``. It is taken in a clock in
 which ``retire_ready_o`` is high, and it leaves as one empty beat with
 ``has_slot`` clear, in order with the sectors. ``retire_ready_o`` is high
-while no sector is running and no retired descriptor is still waiting to
-leave. A started sector that still waits for its context does not run yet,
-so a retire is taken then too. A retire waits in a one-entry buffer until
-every sector that had run before it has sent its closing beat, and it leaves
-in the next clock in which no beat of those sectors is sent, before any beat
-of a later sector.
+while the current sector's context is not valid and no empty beat of a
+retire or of a sector aborted before its run is still waiting to leave. A
+started sector that still waits for its context does not run yet, so a
+retire is taken then too. A retire waits until every sector that had run
+before it has sent its closing beat, and it leaves in the next clock in which
+no beat of those sectors is sent, before any beat of a later sector.
 A retire taken in the clock in which a sector's context becomes valid leaves
 before that sector's beats.
 

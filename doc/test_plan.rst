@@ -124,7 +124,15 @@ Unit testbenches
        2,500-column sector whose context comes 30 clocks late, each followed
        by a sector whose sync window is cut to 24 samples either side of
        where its mark lies after a found mark, so each later mark is found
-       only if the missed sector ended on its own count. The plant passes every pulse through the
+       only if the missed sector ended on its own count. ``abort_wait``
+       aborts paired sectors whose run still waits after an earlier abort:
+       one on time, one paired two clocks late, one in the clock its run
+       would start and one without a slot. Each must give one empty beat
+       with ``TRUNCATED`` and no sync result, in order with a retire, and a
+       sector whose context never came must give nothing. ``abort_burst``
+       aborts 16 one-sector reads every second clock behind a truncated
+       sector. Every retire beat is checked against the sectors around it.
+       The plant passes every pulse through the
        top-level plant's anti-aliasing filter and quantizes at its ADC gain
        of 38. Media and noise come from the testbench's own random source,
        so a seed gives the same samples in the plain and the coverage build.
@@ -776,7 +784,7 @@ mutants of the mutant table equivalent. M13 is proved on
 ``srdc_col_assembly``) is proved on a miter of the original and the mutated
 module at full size, by k-induction with smtbmc yices at depth 1. The miter
 starts both copies in reset with the same contents in the registers that
-have no reset (the sample ring and the retire holding registers). It checks
+have no reset (the sample ring and the queue of empty packets). It checks
 that all outputs match, that every other register matches and that
 ``found_q`` differs only while ``open_q`` and ``abort_q`` are low. Its
 control puts the same fault on the clear at the run start and must fail,

@@ -3,8 +3,9 @@
 // the sync mark is found and column 0 exists, the reader sends two history
 // beats and then the data columns four at a time, in the lane layout of the
 // sector's mode, and closes the sector with eos when the last column is in or
-// the read was aborted. Sectors without data, and retired descriptors, leave
-// as one empty beat.
+// the read was aborted. Sectors without data, retired descriptors and sectors
+// aborted before their run leave as one empty beat. The last two wait in a queue
+// until the sectors that ran before them have closed.
 module srdc_col_assembly
   import srdc_pkg::*;
   import srdc_fe_pkg::*;
@@ -23,6 +24,12 @@ module srdc_col_assembly
     input  logic     [        SlotW-1:0] slot_i,
     input  logic     [         TagW-1:0] tag_i,
     input  status_t                      status_i,
+    // Paired sector aborted before its run
+    input  logic                         held_abort_i,
+    input  logic                         held_has_slot_i,
+    input  logic     [        SlotW-1:0] held_slot_i,
+    input  logic     [         TagW-1:0] held_tag_i,
+    input  status_t                      held_status_i,
     // One clock of recovered samples
     input  logic                         run_start_i,
     input  logic     [         GenW-1:0] gen_i,
@@ -58,6 +65,7 @@ module srdc_col_assembly
   localparam int unsigned IdxW = SmpIdxW + 1;
   localparam int unsigned ColW = LenW + 2;
   localparam int unsigned HistCols = EqHistCols;
+  localparam int unsigned QueueCountW = $clog2(EmptyQueueDepth + 1);
 
   typedef logic signed [IdxW-1:0] idx_t;
 
@@ -186,51 +194,73 @@ module srdc_col_assembly
   assign close_empty = empty_pend_q && !stream_q;
 
   // Sectors between the run start at the ports and their closing beat
-  logic [1:0] inflight_q;
+  logic [RunCountW-1:0] run_count_q, close_count_q, inflight;
   logic closing;
   logic retire_take;
 
   assign closing = (emit && last_beat) || close_empty;
   assign retire_take = retire_valid_i && retire_ready_o;
+  assign inflight = run_count_q - close_count_q;
 
-  // Retired descriptor waiting for the sectors ahead of it
-  // A retire is taken whenever no sector runs at the ports, and leaves once the sectors that
-  // were in flight when it was taken have sent their closing beats.
-  logic retire_pend_q, retire_out, retire_pend_d;
-  logic [1:0] retire_ahead_q;
-  logic [TagW-1:0] retire_tag_q;
-  status_t retire_status_q;
+  // Empty packets waiting for the sectors ahead of them
+  // A retire is taken only while no paired sector is at the ports, so it never meets the abort
+  // of a held sector. Each entry leaves once every sector that had run before it has closed.
+  empty_entry_t queue_in, queue_head;
+  logic queue_push, queue_out, queue_none, queue_full, queue_idle_d;
+  logic [QueueCountW-1:0] queue_count;
 
-  assign retire_out = retire_pend_q && (retire_ahead_q == '0) && !emit && !close_empty;
-  assign retire_pend_d = (retire_pend_q && !retire_out) || retire_take;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inflight_q <= '0;
-      retire_ready_o <= 1'b0;
-      retire_pend_q <= 1'b0;
-      retire_ahead_q <= '0;
-    end else if (flush_i) begin
-      inflight_q <= '0;
-      retire_ready_o <= 1'b0;
-      retire_pend_q <= 1'b0;
-      retire_ahead_q <= '0;
-    end else begin
-      inflight_q <= inflight_q + 2'(port_run_start_i) - 2'(closing);
-      retire_ready_o <= !port_busy_i && !retire_pend_d;
-      retire_pend_q <= retire_pend_d;
-      if (retire_take) begin
-        retire_ahead_q <= inflight_q - 2'(closing);
-      end else if (retire_pend_q && closing && (retire_ahead_q != '0)) begin
-        retire_ahead_q <= retire_ahead_q - 1'b1;
-      end
+  always_comb begin
+    queue_in = '{
+        tag: retire_tag_i,
+        status: retire_status_i,
+        has_slot: 1'b0,
+        slot: '0,
+        after: run_count_q
+    };
+    if (held_abort_i) begin
+      queue_in = '{
+          tag: held_tag_i,
+          status: held_status_i | status_t'(1 << StTruncated),
+          has_slot: held_has_slot_i,
+          slot: held_slot_i,
+          after: run_count_q
+      };
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (retire_take) begin
-      retire_tag_q <= retire_tag_i;
-      retire_status_q <= retire_status_i;
+  assign queue_push = retire_take || held_abort_i;
+  assign queue_out = !queue_none && (queue_head.after == close_count_q) && !emit && !close_empty;
+  assign queue_idle_d = !queue_push && (queue_none || (queue_count == QueueCountW'(1) && queue_out));
+
+  srdc_fifo #(
+      .T    (empty_entry_t),
+      .Depth(EmptyQueueDepth)
+  ) u_empty_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(flush_i),
+      .push_i (queue_push),
+      .data_i (queue_in),
+      .full_o (queue_full),
+      .pop_i  (queue_out),
+      .data_o (queue_head),
+      .empty_o(queue_none),
+      .count_o(queue_count)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_count_q <= '0;
+      close_count_q <= '0;
+      retire_ready_o <= 1'b0;
+    end else if (flush_i) begin
+      run_count_q <= '0;
+      close_count_q <= '0;
+      retire_ready_o <= 1'b0;
+    end else begin
+      run_count_q <= run_count_q + RunCountW'(port_run_start_i);
+      close_count_q <= close_count_q + RunCountW'(closing);
+      retire_ready_o <= !port_busy_i && queue_idle_d;
     end
   end
 
@@ -393,12 +423,14 @@ module srdc_col_assembly
       beat_d.tag = tag_q;
       beat_d.status = empty_status_q;
       beat_valid_d = 1'b1;
-    end else if (retire_out) begin
+    end else if (queue_out) begin
       beat_d.empty = 1'b1;
       beat_d.sos = 1'b1;
       beat_d.eos = 1'b1;
-      beat_d.tag = retire_tag_q;
-      beat_d.status = retire_status_q;
+      beat_d.has_slot = queue_head.has_slot;
+      beat_d.slot = queue_head.slot;
+      beat_d.tag = queue_head.tag;
+      beat_d.status = queue_head.status;
       beat_valid_d = 1'b1;
     end
   end
@@ -442,10 +474,14 @@ module srdc_col_assembly
   `SRDC_ASSERT(OpenOnlyWhenClosed, run_start_i |-> !open_q, clk_i, rst_ni)
   `SRDC_ASSERT(RingNoOverrun, stream_q |-> (wr_k_q - rd_k_q) <= idx_t'(RingDepth), clk_i, rst_ni)
   `SRDC_ASSERT(OneBeatSource, !(emit && close_empty), clk_i, rst_ni)
-  `SRDC_ASSERT(RetireBeforeLaterBeats,
-               retire_pend_q && retire_ahead_q == '0 |-> !emit && !close_empty, clk_i, rst_ni)
-  `SRDC_ASSERT(RetireAheadBounded, retire_pend_q |-> retire_ahead_q <= inflight_q, clk_i, rst_ni)
-  `SRDC_ASSERT(InflightBounded, inflight_q != 2'd3, clk_i, rst_ni)
+  `SRDC_ASSERT(QueuedBeforeLaterBeats,
+               !queue_none && queue_head.after == close_count_q |-> !emit && !close_empty, clk_i,
+               rst_ni)
+  `SRDC_ASSERT(QueuedAheadBounded, !queue_none |-> queue_head.after - close_count_q <= inflight,
+               clk_i, rst_ni)
+  `SRDC_ASSERT(InflightBounded, inflight != 2'd3, clk_i, rst_ni)
+  `SRDC_ASSERT(OneQueueSource, !(retire_take && held_abort_i), clk_i, rst_ni)
+  `SRDC_ASSERT(QueueRoom, queue_push |-> !queue_full, clk_i, rst_ni)
   `SRDC_ASSERT(ReadBehindWrite, emit |-> (col_read_q + ColW'(ncol)) <= complete_q, clk_i, rst_ni)
 
 endmodule

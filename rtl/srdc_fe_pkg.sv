@@ -31,6 +31,19 @@ package srdc_fe_pkg;
   localparam int unsigned RingDepth = 32;
   localparam int unsigned RingAddrW = $clog2(RingDepth);
 
+  // Empty packets that wait for the sectors ahead of them, retired descriptors and sectors
+  // aborted before their run
+  localparam int unsigned EmptyQueueDepth = 16;
+  localparam int unsigned RunCountW = 2;
+
+  typedef struct packed {
+    logic [TagW-1:0] tag;
+    status_t status;
+    logic has_slot;
+    logic [SlotW-1:0] slot;
+    logic [RunCountW-1:0] after;
+  } empty_entry_t;
+
   // Interpolator taps, the clock's samples with one before and four after
   localparam int unsigned WinLen = SamplesPerClk + 5;
 

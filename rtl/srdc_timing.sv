@@ -79,9 +79,9 @@ module srdc_timing
   end
 
   // Sector at the ports
-  logic active_q, latched_q;
+  logic active_q, latched_q, paired_q;
   logic [GenW-1:0] gen_q;
-  logic run_start, run, abort_mark;
+  logic run_start, run, abort_mark, paired_now, held_abort;
   fe_cfg_t cfg_q;
   mode_e mode_q;
   logic [LenW-1:0] length_q;
@@ -94,6 +94,11 @@ module srdc_timing
                      (abort_gap_q == '0);
   assign run = run_start || (active_q && latched_q && !sec_start_i && !sec_abort_i);
   assign abort_mark = sec_abort_i && active_q && latched_q;
+  assign paired_now = sec_ctx_valid_i && (sec_start_i || active_q);
+
+  // A paired sector aborted while the abort gap still holds its run has no clocks in the
+  // pipeline, so it goes straight to the assembly's queue of empty packets
+  assign held_abort = sec_abort_i && active_q && !latched_q && paired_q;
 
   // The loop integrator runs on from the previous sector of the read. It starts from zero after
   // a reset, an abort or a sector whose descriptor had LAST, and in every sector started by a
@@ -115,15 +120,20 @@ module srdc_timing
     if (!rst_ni) begin
       active_q  <= 1'b0;
       latched_q <= 1'b0;
+      paired_q  <= 1'b0;
       gen_q     <= '0;
     end else if (flush_i) begin
       active_q  <= 1'b0;
       latched_q <= 1'b0;
+      paired_q  <= 1'b0;
     end else begin
       if (sec_start_i) begin
         active_q  <= 1'b1;
         latched_q <= 1'b0;
         gen_q     <= gen_q + 1'b1;
+      end
+      if (paired_now) begin
+        paired_q <= 1'b1;
       end
       if (run_start) begin
         latched_q <= 1'b1;
@@ -131,7 +141,28 @@ module srdc_timing
       if (sec_abort_i || sec_end_o) begin
         active_q  <= 1'b0;
         latched_q <= 1'b0;
+        paired_q  <= 1'b0;
       end
+    end
+  end
+
+  // Tag and slot of a paired sector, kept for an abort before its run
+  logic held_has_slot_q;
+  logic [SlotW-1:0] held_slot_q;
+  logic [TagW-1:0] held_tag_q;
+  status_t held_status_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_has_slot_q <= 1'b0;
+      held_slot_q <= '0;
+      held_tag_q <= '0;
+      held_status_q <= '0;
+    end else if (paired_now) begin
+      held_has_slot_q <= sec_has_slot_i;
+      held_slot_q <= sec_slot_i;
+      held_tag_q <= sec_tag_i;
+      held_status_q <= sec_status_i;
     end
   end
 
@@ -524,7 +555,7 @@ module srdc_timing
       .rst_ni          (rst_ni),
       .flush_i         (flush_i),
       .port_run_start_i(run_start),
-      .port_busy_i     ((active_q && latched_q) || run_start),
+      .port_busy_i     ((active_q && paired_q) || paired_now),
       .port_live_i     (active_q && !sec_abort_i),
       .port_gen_i      (gen_q),
       .gen_i           (side_w.mark.gen),
@@ -534,6 +565,11 @@ module srdc_timing
       .slot_i          (slot_q),
       .tag_i           (tag_q),
       .status_i        (status_q),
+      .held_abort_i    (held_abort),
+      .held_has_slot_i (held_has_slot_q),
+      .held_slot_i     (held_slot_q),
+      .held_tag_i      (held_tag_q),
+      .held_status_i   (held_status_q),
       .run_start_i     (side_w.mark.run_start),
       .abort_i         (side_w.mark.aborted),
       .nom_end_i       (side_w.nom_end),
@@ -563,6 +599,8 @@ module srdc_timing
 
   `SRDC_ASSERT(RunAfterAbortGap, run_start |-> abort_gap_q == '0, clk_i, rst_ni)
   `SRDC_ASSERT(StartWhenIdle, sec_start_i |-> !active_q, clk_i, rst_ni)
+  `SRDC_ASSERT(PairedWhenActive, paired_q |-> active_q, clk_i, rst_ni)
+  `SRDC_ASSERT(RunOnlyWhenPaired, latched_q |-> paired_q, clk_i, rst_ni)
   `SRDC_ASSERT(ReaderOneAligned, valid_y == valid_y1, clk_i, rst_ni)
   `SRDC_ASSERT(InstantsOnRun, |valid_b |-> mark_b.run, clk_i, rst_ni)
   `SRDC_ASSERT(WindowStartsLate, run_start |-> sec_ctx_i.fe.sync_win_start >= 16'(MinWinStart),

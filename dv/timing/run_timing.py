@@ -31,6 +31,8 @@ TESTS = [
     ("integ_clamp", 19),
     ("miss_fast", 20),
     ("miss_slow", 21),
+    ("abort_wait", 22),
+    ("abort_burst", 23),
 ]
 
 # Cases that may fail without failing the run, each with its reason

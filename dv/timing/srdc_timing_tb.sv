@@ -385,6 +385,7 @@ module srdc_timing_tb;
   int sync_lanes[4];
   int freeze_clocks;
   int clamp_clocks;
+  int queue_peak;
   int integ_top_clocks;
   int integ_bottom_clocks;
   int rtl_fd;
@@ -449,6 +450,9 @@ module srdc_timing_tb;
                 dut.u_timing.u_loop.armed_use, dut.u_timing.u_loop.slip_d);
       end
       if (dut.ing_freeze) freeze_clocks++;
+      if (int'(dut.u_timing.u_asm.queue_count) > queue_peak) begin
+        queue_peak = int'(dut.u_timing.u_asm.queue_count);
+      end
       if ($signed(dut.u_timing.u_loop.step_sum_q) < $signed(28'(1 << PhaseFrac))) clamp_clocks++;
       if ($signed(dut.u_timing.u_loop.integ_q) == (1 <<< (IntegW - 1)) - 1) integ_top_clocks++;
       if ($signed(dut.u_timing.u_loop.integ_q) == -(1 <<< (IntegW - 1))) integ_bottom_clocks++;
@@ -782,6 +786,54 @@ module srdc_timing_tb;
         sectors[num_sectors].gap = 100;
         num_sectors++;
       end
+      "abort_wait": begin
+        // Sectors paired but still held by the abort gap when their own abort comes: on time,
+        // paired two clocks late, aborted in the clock the run would start and without a slot.
+        // Then one whose context never came, one flushed while it waits and a normal one.
+        sectors[num_sectors] = new_sector(ModeDual, 400, 264);
+        sectors[num_sectors].abort_at = 160;
+        sectors[num_sectors].restart_gap = 1;
+        num_sectors++;
+        for (int i = 0; i < 4; i++) begin
+          sectors[num_sectors] = new_sector(ModeDual, 300, 265 + i);
+          sectors[num_sectors].ctx_delay = (i == 1) ? 2 : 0;
+          sectors[num_sectors].abort_at = (i == 2) ? 14 : (i == 3) ? 5 : 12;
+          sectors[num_sectors].has_slot = (i != 3);
+          sectors[num_sectors].retire_after = (i == 3);
+          sectors[num_sectors].restart_gap = 1;
+          num_sectors++;
+        end
+        sectors[num_sectors] = new_sector(ModeDual, 300, 269);
+        sectors[num_sectors].ctx_delay = 20;
+        sectors[num_sectors].abort_at = 6;
+        sectors[num_sectors].restart_gap = 1;
+        num_sectors++;
+        sectors[num_sectors] = new_sector(ModeDual, 300, 270);
+        sectors[num_sectors].flush_at = 8;
+        num_sectors++;
+        sectors[num_sectors] = new_sector(ModeDual, 300, 271);
+        sectors[num_sectors].back_to_back = 1'b0;
+        sectors[num_sectors].gap = 100;
+        num_sectors++;
+      end
+      "abort_burst": begin
+        // Reads of one sector each, aborted in sector clock 1 every second clock while the
+        // sector before them still sends its last columns
+        sectors[num_sectors] = new_sector(ModeConv, 600, 280);
+        sectors[num_sectors].abort_at = 200;
+        sectors[num_sectors].restart_gap = 0;
+        num_sectors++;
+        for (int i = 0; i < 16; i++) begin
+          sectors[num_sectors] = new_sector(ModeDual, 1, 281 + i);
+          sectors[num_sectors].abort_at = 1;
+          sectors[num_sectors].restart_gap = 0;
+          num_sectors++;
+        end
+        sectors[num_sectors] = new_sector(ModeDual, 300, 297);
+        sectors[num_sectors].back_to_back = 1'b0;
+        sectors[num_sectors].gap = 100;
+        num_sectors++;
+      end
       "no_hold": begin
         // With acq_len 1 the integrator never holds, and one gain set runs throughout
         for (int i = 0; i < 2; i++) begin
@@ -891,6 +943,11 @@ module srdc_timing_tb;
       if (cut[s]) begin
         $display("sector %0d tag %0d cut by a reset after %0d beats", s, sectors[s].tag,
                  beats_seen[s]);
+        // Every sector before the flushed one has closed by then
+        if (test_name == "abort_wait" && sectors[s].flush_at < 0) begin
+          $display("ERROR: sector %0d had not closed at the flush", s);
+          errors++;
+        end
         continue;
       end
       if (!paired(s)) begin
@@ -961,6 +1018,7 @@ module srdc_timing_tb;
           lane_checked[s], slips_seen[s], erased_seen[s]);
     end
     $display("step clamped in %0d clocks, loops frozen in %0d clocks", clamp_clocks, freeze_clocks);
+    $display("at most %0d empty packets queued", queue_peak);
     $display("integrator at its upper limit in %0d clocks, at its lower limit in %0d clocks",
              integ_top_clocks, integ_bottom_clocks);
     if (test_name == "integ_clamp" && (integ_top_clocks == 0 || integ_bottom_clocks == 0)) begin
@@ -1016,8 +1074,8 @@ module srdc_timing_tb;
                slips_seen[1]);
       errors++;
     end
-    if ((test_name == "slots" || test_name == "retire_abort" || test_name == "abort_restart") &&
-        retire_beats != 1) begin
+    if ((test_name == "slots" || test_name == "retire_abort" || test_name == "abort_restart" ||
+         test_name == "abort_wait") && retire_beats != 1) begin
       $display("ERROR: %0d retire beats", retire_beats);
       errors++;
     end

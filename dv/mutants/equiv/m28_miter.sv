@@ -16,6 +16,11 @@ module srdc_m28_miter
     input logic     [        SlotW-1:0] slot_i,
     input logic     [         TagW-1:0] tag_i,
     input status_t                      status_i,
+    input logic                         held_abort_i,
+    input logic                         held_has_slot_i,
+    input logic     [        SlotW-1:0] held_slot_i,
+    input logic     [         TagW-1:0] held_tag_i,
+    input status_t                      held_status_i,
     input logic                         run_start_i,
     input logic     [         GenW-1:0] gen_i,
     input logic                         abort_i,
@@ -64,6 +69,11 @@ module srdc_m28_miter
       .slot_i          (slot_i),
       .tag_i           (tag_i),
       .status_i        (status_i),
+      .held_abort_i    (held_abort_i),
+      .held_has_slot_i (held_has_slot_i),
+      .held_slot_i     (held_slot_i),
+      .held_tag_i      (held_tag_i),
+      .held_status_i   (held_status_i),
       .run_start_i     (run_start_i),
       .gen_i           (gen_i),
       .abort_i         (abort_i),
@@ -106,6 +116,11 @@ module srdc_m28_miter
       .slot_i          (slot_i),
       .tag_i           (tag_i),
       .status_i        (status_i),
+      .held_abort_i    (held_abort_i),
+      .held_has_slot_i (held_has_slot_i),
+      .held_slot_i     (held_slot_i),
+      .held_tag_i      (held_tag_i),
+      .held_status_i   (held_status_i),
       .run_start_i     (run_start_i),
       .gen_i           (gen_i),
       .abort_i         (abort_i),
@@ -141,27 +156,35 @@ module srdc_m28_miter
 
   always @* if (init_q) assume (!rst_ni);
 
-  // The sample ring and the retire holding registers have no reset. Both copies start from the
-  // same arbitrary contents, because a difference there would not come from the mutant.
+  // The sample ring and the empty-packet queue have no reset. Both copies start from the same
+  // arbitrary contents, because a difference there would not come from the mutant.
   always @* begin
     if (init_q) begin
       for (int i = 0; i < RingDepth; i++) begin
         assume (u_gold.ring_q[i] == u_gate.ring_q[i]);
       end
-      assume (u_gold.retire_tag_q == u_gate.retire_tag_q);
-      assume (u_gold.retire_status_q == u_gate.retire_status_q);
+      for (int i = 0; i < EmptyQueueDepth; i++) begin
+        assume (u_gold.u_empty_queue.mem_q[i] == u_gate.u_empty_queue.mem_q[i]);
+      end
     end
   end
 
   // Every other register matches, and found_q may differ only while nothing reads it
   logic state_match;
   logic ring_match;
+  logic queue_match;
   logic found_unread;
 
   always_comb begin
     ring_match = 1'b1;
     for (int i = 0; i < RingDepth; i++) begin
       ring_match &= u_gold.ring_q[i] == u_gate.ring_q[i];
+    end
+    queue_match = u_gold.u_empty_queue.wr_ptr_q == u_gate.u_empty_queue.wr_ptr_q &&
+        u_gold.u_empty_queue.rd_ptr_q == u_gate.u_empty_queue.rd_ptr_q &&
+        u_gold.u_empty_queue.count_q == u_gate.u_empty_queue.count_q;
+    for (int i = 0; i < EmptyQueueDepth; i++) begin
+      queue_match &= u_gold.u_empty_queue.mem_q[i] == u_gate.u_empty_queue.mem_q[i];
     end
   end
 
@@ -179,10 +202,9 @@ module srdc_m28_miter
       u_gold.complete_q == u_gate.complete_q && u_gold.col_read_q == u_gate.col_read_q &&
       u_gold.empty_pend_q == u_gate.empty_pend_q &&
       u_gold.empty_status_q == u_gate.empty_status_q &&
-      u_gold.inflight_q == u_gate.inflight_q && u_gold.retire_pend_q == u_gate.retire_pend_q &&
-      u_gold.retire_ahead_q == u_gate.retire_ahead_q &&
-      u_gold.retire_tag_q == u_gate.retire_tag_q &&
-      u_gold.retire_status_q == u_gate.retire_status_q && ring_match;
+      u_gold.run_count_q == u_gate.run_count_q &&
+      u_gold.close_count_q == u_gate.close_count_q &&
+      u_gold.retire_ready_o == u_gate.retire_ready_o && ring_match && queue_match;
 
   assign found_unread = u_gold.found_q == u_gate.found_q || (!u_gold.open_q && !u_gold.abort_q);
 
