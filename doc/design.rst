@@ -48,8 +48,12 @@ to stand in for the part of the sector before its run, and a compare of the
 sector clock with the end of the sync window.
 
 A sector's markers travel with its samples, 19 clocks from the ports to the
-column assembly, so an aborted sector closes there well after its abort. A
-sector paired in that time can be aborted itself before its run starts. It
+column assembly. The run after an abort can start 16 clocks after it, so when
+a run is aborted in its second or third clock the next one starts before the
+first opens in the assembly. The tag, slot, mode and length of each run therefore
+wait in a two-entry queue from the run start to the opening. An aborted
+sector also closes in the assembly well after its abort, and a sector
+paired in that time can be aborted itself before its run starts. It
 has no clocks in the pipeline to carry its empty beat, so the timing block
 keeps its tag and slot from the pairing and puts the beat into the
 assembly's queue of empty packets at the abort, where retired descriptors

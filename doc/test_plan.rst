@@ -131,7 +131,10 @@ Unit testbenches
        with ``TRUNCATED`` and no sync result, in order with a retire, and a
        sector whose context never came must give nothing. ``abort_burst``
        aborts 16 one-sector reads every second clock behind a truncated
-       sector. Every retire beat is checked against the sectors around it.
+       sector. ``abort_short`` aborts a run in its second clock and starts
+       the next run, in another mode and without a slot, 16 clocks after the
+       abort, before the first has opened in the column assembly. Every
+       retire beat is checked against the sectors around it.
        The plant passes every pulse through the
        top-level plant's anti-aliasing filter and quantizes at its ADC gain
        of 38. Media and noise come from the testbench's own random source,

@@ -44,6 +44,18 @@ package srdc_fe_pkg;
     logic [RunCountW-1:0] after;
   } empty_entry_t;
 
+  // Sector fields from the run start at the ports to the opening in the assembly
+  localparam int unsigned OpenQueueDepth = 2;
+
+  typedef struct packed {
+    mode_e mode;
+    logic [LenW-1:0] length;
+    logic has_slot;
+    logic [SlotW-1:0] slot;
+    logic [TagW-1:0] tag;
+    status_t status;
+  } sector_id_t;
+
   // Interpolator taps, the clock's samples with one before and four after
   localparam int unsigned WinLen = SamplesPerClk + 5;
 

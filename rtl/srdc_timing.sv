@@ -83,12 +83,8 @@ module srdc_timing
   logic [GenW-1:0] gen_q;
   logic run_start, run, abort_mark, paired_now, held_abort;
   fe_cfg_t cfg_q;
-  mode_e mode_q;
+  mode_e mode_q, run_mode;
   logic [LenW-1:0] length_q;
-  logic has_slot_q;
-  logic [SlotW-1:0] slot_q;
-  logic [TagW-1:0] tag_q;
-  status_t status_q;
 
   assign run_start = (sec_start_i || (active_q && !latched_q)) && sec_ctx_valid_i && !sec_abort_i &&
                      (abort_gap_q == '0);
@@ -171,21 +167,15 @@ module srdc_timing
       cfg_q <= '0;
       mode_q <= ModeConv;
       length_q <= '0;
-      has_slot_q <= 1'b0;
-      slot_q <= '0;
-      tag_q <= '0;
-      status_q <= '0;
     end else if (run_start) begin
       cfg_q <= sec_ctx_i.fe;
-      mode_q <= (sec_ctx_i.desc.mode == ModeConv || sec_ctx_i.desc.mode == ModeSrtr) ?
-                sec_ctx_i.desc.mode : ModeDual;
+      mode_q <= run_mode;
       length_q <= sec_ctx_i.desc.length;
-      has_slot_q <= sec_has_slot_i;
-      slot_q <= sec_slot_i;
-      tag_q <= sec_tag_i;
-      status_q <= sec_status_i;
     end
   end
+
+  assign run_mode = (sec_ctx_i.desc.mode == ModeConv || sec_ctx_i.desc.mode == ModeSrtr) ?
+                    sec_ctx_i.desc.mode : ModeDual;
 
   logic dual, srtr;
   assign dual = mode_q == ModeDual;
@@ -550,6 +540,40 @@ module srdc_timing
 
   assign side_w = side_q[InterpLat+AsmLag-1];
 
+  // Sector fields for the assembly
+  // The assembly opens a sector 19 clocks after its run start here, and the next run can start
+  // 17 or 18 clocks after it when the first is aborted in its second or third clock, so the
+  // fields of both wait in a queue.
+  sector_id_t open_in, open_head;
+  logic open_full, open_none;
+
+  assign open_in = '{
+          mode: run_mode,
+          length: sec_ctx_i.desc.length,
+          has_slot: sec_has_slot_i,
+          slot: sec_slot_i,
+          tag: sec_tag_i,
+          status: sec_status_i
+      };
+
+  srdc_fifo #(
+      .T    (sector_id_t),
+      .Depth(OpenQueueDepth)
+  ) u_open_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(flush_i),
+      .push_i (run_start),
+      .data_i (open_in),
+      .full_o (open_full),
+      .pop_i  (side_w.mark.run_start),
+      .data_o (open_head),
+      .empty_o(open_none),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
   srdc_col_assembly u_asm (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -559,12 +583,12 @@ module srdc_timing
       .port_live_i     (active_q && !sec_abort_i),
       .port_gen_i      (gen_q),
       .gen_i           (side_w.mark.gen),
-      .mode_i          (mode_q),
-      .length_i        (length_q),
-      .has_slot_i      (has_slot_q),
-      .slot_i          (slot_q),
-      .tag_i           (tag_q),
-      .status_i        (status_q),
+      .mode_i          (open_head.mode),
+      .length_i        (open_head.length),
+      .has_slot_i      (open_head.has_slot),
+      .slot_i          (open_head.slot),
+      .tag_i           (open_head.tag),
+      .status_i        (open_head.status),
       .held_abort_i    (held_abort),
       .held_has_slot_i (held_has_slot_q),
       .held_slot_i     (held_slot_q),
@@ -598,6 +622,8 @@ module srdc_timing
   );
 
   `SRDC_ASSERT(RunAfterAbortGap, run_start |-> abort_gap_q == '0, clk_i, rst_ni)
+  `SRDC_ASSERT(OpenQueueRoom, run_start |-> !open_full, clk_i, rst_ni)
+  `SRDC_ASSERT(OpenHasFields, side_w.mark.run_start |-> !open_none, clk_i, rst_ni)
   `SRDC_ASSERT(StartWhenIdle, sec_start_i |-> !active_q, clk_i, rst_ni)
   `SRDC_ASSERT(PairedWhenActive, paired_q |-> active_q, clk_i, rst_ni)
   `SRDC_ASSERT(RunOnlyWhenPaired, latched_q |-> paired_q, clk_i, rst_ni)

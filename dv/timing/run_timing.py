@@ -33,6 +33,7 @@ TESTS = [
     ("miss_slow", 21),
     ("abort_wait", 22),
     ("abort_burst", 23),
+    ("abort_short", 24),
 ]
 
 # Cases that may fail without failing the run, each with its reason

@@ -834,6 +834,24 @@ module srdc_timing_tb;
         sectors[num_sectors].gap = 100;
         num_sectors++;
       end
+      "abort_short": begin
+        // A run aborted in its second clock, and the next one 16 clocks after the abort, which is
+        // before the first opens in the column assembly. It runs in another mode, without a slot,
+        // and is aborted before its window.
+        sectors[num_sectors] = new_sector(ModeDual, 300, 310);
+        sectors[num_sectors].abort_at = 1;
+        sectors[num_sectors].restart_gap = 0;
+        num_sectors++;
+        sectors[num_sectors] = new_sector(ModeConv, 200, 311);
+        sectors[num_sectors].has_slot = 1'b0;
+        sectors[num_sectors].abort_at = 40;
+        sectors[num_sectors].restart_gap = 1;
+        num_sectors++;
+        sectors[num_sectors] = new_sector(ModeSrtr, 150, 312);
+        sectors[num_sectors].back_to_back = 1'b0;
+        sectors[num_sectors].gap = 100;
+        num_sectors++;
+      end
       "no_hold": begin
         // With acq_len 1 the integrator never holds, and one gain set runs throughout
         for (int i = 0; i < 2; i++) begin
