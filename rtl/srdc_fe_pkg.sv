@@ -31,6 +31,31 @@ package srdc_fe_pkg;
   localparam int unsigned RingDepth = 32;
   localparam int unsigned RingAddrW = $clog2(RingDepth);
 
+  // Empty packets that wait for the sectors ahead of them, retired descriptors and sectors
+  // aborted before their run
+  localparam int unsigned EmptyQueueDepth = 16;
+  localparam int unsigned RunCountW = 2;
+
+  typedef struct packed {
+    logic [TagW-1:0] tag;
+    status_t status;
+    logic has_slot;
+    logic [SlotW-1:0] slot;
+    logic [RunCountW-1:0] after;
+  } empty_entry_t;
+
+  // Sector fields from the run start at the ports to the opening in the assembly
+  localparam int unsigned OpenQueueDepth = 2;
+
+  typedef struct packed {
+    mode_e mode;
+    logic [LenW-1:0] length;
+    logic has_slot;
+    logic [SlotW-1:0] slot;
+    logic [TagW-1:0] tag;
+    status_t status;
+  } sector_id_t;
+
   // Interpolator taps, the clock's samples with one before and four after
   localparam int unsigned WinLen = SamplesPerClk + 5;
 

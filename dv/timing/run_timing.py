@@ -32,6 +32,9 @@ TESTS = [
     ("integ_clamp", 19),
     ("miss_fast", 20),
     ("miss_slow", 21),
+    ("abort_wait", 22),
+    ("abort_burst", 23),
+    ("abort_short", 24),
 ]
 
 # Cases that may fail without failing the run, by name and seed, each with its reason and the
