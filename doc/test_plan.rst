@@ -373,6 +373,38 @@ cores without loading the machine past that count.
        block. Seeds 78, 79 and 80 fail on the bit-error limit alone. Each
        has one clean sector of 1,025 to 1,088 columns with 14 to 23 errors,
        spread over its first 800 columns, and the model matches every byte.
+   * - ``abort_before_run``
+     - Reads whose gate falls in the data of their second sector, each
+       followed two clocks after that abort by a one-sector read whose gate
+       stays high for 1 to 18 clocks. That sector is paired at its start, or
+       in a second pass (5 to 18 clocks) with a descriptor taken in its sector
+       clock 2, and its abort comes before its run could start in sector
+       clock 14, in that clock or just after. Each must give one empty beat
+       with ``TRUNCATED`` after the packet of the cut sector and a record
+       with zero counters, and the reads after it must match the model.
+   * - ``mode3_offset``
+     - A 4,096-column sector with descriptor mode 3, ``bank_auto`` set,
+       ``bank_init`` 0 and the head stepped to 2.2 nm at column 1,500, then
+       the same read with mode 2 on a copy of its samples. Both must match
+       the model, which treats mode 3 as 2, and give the same packet and
+       record, with ``BIN_VALID`` set and 16 deciding windows.
+   * - ``short_reset``
+     - Power-up from random flop contents with the reset low over one, two
+       or three clock edges (by seed) and released 0.3 ns after an edge. An
+       ``ID`` read whose setup phase is the first clock after the release
+       must complete with no wait state, and after 300 idle clocks two reads
+       of sectors in all three modes must match the model.
+   * - ``dp_reset_cut``
+     - Eight one-sector reads of 3,000 to 6,000 columns with ``bank_auto``,
+       dual-reader and SRTR by turns. The output takes one to four beats of
+       each packet and is then held, ``CTRL.DP_RESET`` is written 0 to 100
+       clocks later and the output released 0 to 300 clocks after that,
+       while the sector is still arriving, so its windows go on deciding
+       after the closing beat has freed its slot. Each packet must be a
+       prefix of the model's closed with ``TRUNCATED`` (and ``OVERFLOW`` if
+       the hold cut it), with its record, and a read after the last reset
+       must match the model. The seeds of the list are ones in which a
+       window report falls between a closing beat and ``flush_o``.
 
 Lock limits
 -----------

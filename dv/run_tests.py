@@ -105,7 +105,7 @@ COVERAGE_FILES = ["dv/tb/srdc_tb_cover.sv"]
 SRTR_ESTIMATOR_TESTS = {"offset_switch_srtr", "offset_directed_srtr", "offset_track_srtr"}
 
 # Tests whose sectors run in more than one mode, so the bank holds one entry per mode
-MIXED_TESTS = {"throughput", "lms", "mode_change", "lock_hold", "asperity_relock_all"}
+MIXED_TESTS = {"throughput", "lms", "mode_change", "lock_hold", "asperity_relock_all", "short_reset"}
 
 # Tests whose estimator checks follow the elastic-buffer cut of each OVERRUN sector, after as many
 # columns as its packet holds

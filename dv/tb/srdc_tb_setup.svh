@@ -2,6 +2,7 @@
 
 bit apb_error;
 int record_slips[int];
+logic [StatWords-1:0][31:0] record_words[int];
 int refused_writes;
 logic [31:0] fe_loop_setting = FeLoopValue;
 // Leaves FE_SYNC_WIN at its reset value instead of the window around the testbench's mark
@@ -102,6 +103,7 @@ endtask
 task automatic read_records();
   logic [31:0] level_word;
   logic [31:0] words[StatWords];
+  logic [StatWords-1:0][31:0] record;
   int level;
   int tag;
   int status;
@@ -124,6 +126,8 @@ task automatic read_records();
     $fwrite(records_fd, "%0d %0d %0d %08x %08x %08x %08x %08x\n", tag, status, words[1][15:0],
             words[2], words[3], words[4], words[5], words[6]);
     record_slips[tag] = int'(words[2][15:0]);
+    for (int w = 0; w < StatWords; w++) record[w] = words[w];
+    record_words[tag] = record;
     packet_check.note_record(tag, status, int'(words[1][15:0]));
   end
 endtask

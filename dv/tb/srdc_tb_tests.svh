@@ -1748,6 +1748,336 @@ task automatic test_obuf_hold();
   end
 endtask
 
+// A read whose gate falls in the data of its second sector is followed two clocks later by a
+// one-sector read whose gate is high for only a few clocks. That sector is paired, but it is
+// aborted before its run can start, 16 clocks after the first abort (its sector clock 14), or
+// just after. It must still close with an empty TRUNCATED packet and a record.
+localparam int AbortRunClock = 14;
+localparam int AbortLastClock = 18;
+localparam int AbortLatePairClock = 2;
+// A descriptor taken in sector clock 2 pairs only if the gate is still high in clock 3
+localparam int AbortLateFirst = 5;
+
+task automatic test_abort_before_run();
+  random_source draw = new(longint'(seed) * 17 + 9);
+  read_plan cut_reads[$];
+  read_plan short_reads[$];
+  int abort_clocks[$];
+  bit late[$];
+  for (int variant = 0; variant < 2; variant++)
+  for (int clock = variant ? AbortLateFirst : 1; clock <= AbortLastClock; clock++) begin
+    read_plan cut = new_read(ModeDual, '{300 + draw.below(300), 400 + draw.below(200)});
+    read_plan short_read = new_read(ModeDual, '{1});
+    cut.sectors[1].gate_fall_col = 100 + draw.below(200);
+    short_read.gap_cols = 0;
+    short_read.tail_cols = 0;
+    cut_reads.push_back(cut);
+    short_reads.push_back(short_read);
+    abort_clocks.push_back(clock);
+    late.push_back(variant);
+  end
+  void'(new_read(ModeDual, '{1500, 1500}));
+  play_reads();
+
+  // Gate of each short read: low for two clocks after the cut, then high until its abort
+  foreach (short_reads[i]) begin
+    int pulse = cut_reads[i].fall_clock + 2;
+    for (int c = short_reads[i].rise_clock; c < short_reads[i].fall_clock; c++) plant.gate[c] = 0;
+    for (int c = 0; c < abort_clocks[i]; c++) plant.gate[pulse+c] = 1;
+    short_reads[i].rise_clock = pulse;
+    short_reads[i].fall_clock = pulse + abort_clocks[i];
+    if (late[i])
+      foreach (ctrl.pending[p])
+      if (ctrl.pending[p].sector == short_reads[i].sectors[0])
+        ctrl.pending[p].not_before = pulse + 1 + AbortLatePairClock;
+  end
+  fork
+    follow_rates();
+    poll_records();
+  join_none
+  drain();
+  polling = 0;
+  repeat (200) @(posedge clk);
+  read_records();
+
+  foreach (short_reads[i]) begin
+    sector_plan short_sector = short_reads[i].sectors[0];
+    int tag = short_sector.tag;
+    expect_status(cut_reads[i].sectors[0].tag, 0);
+    expect_status(cut_reads[i].sectors[1].tag, SectorTruncated);
+    expect_status(tag, SectorTruncated);
+    if (!packet_check.packet_columns.exists(tag) || packet_check.packet_columns[tag] != 0) begin
+      $error("tag %0d aborted in sector clock %0d (%s) has no empty packet", tag, abort_clocks[i],
+             late[i] ? "late pairing" : "paired at the start");
+      errors++;
+    end
+    if (!record_words.exists(tag)) begin
+      $error("tag %0d aborted in sector clock %0d has no status record", tag, abort_clocks[i]);
+      errors++;
+    end else if (record_words[tag][StatWords-1:1] != '0) begin
+      $error("record of tag %0d aborted before its run has counters set", tag);
+      errors++;
+    end
+  end
+  if (packet_check.records != ctrl.accepted.items.size()) begin
+    $error("%0d status records for %0d descriptors", packet_check.records,
+           ctrl.accepted.items.size());
+    errors++;
+  end
+  $display("abort_before_run: %0d sectors aborted in sector clocks 1 to %0d, run from clock %0d",
+           short_reads.size(), AbortLastClock, AbortRunClock);
+endtask
+
+// A descriptor with mode 3 runs as a dual-reader sector. The same read follows with mode 2 on a
+// copy of its samples, so both must give the same packet and record. The head steps at column
+// 1,500, so the estimator moves the bank of the later segments.
+localparam int AliasMode = 3;
+localparam int AliasLength = 4096;
+localparam int AliasStepColumn = 1500;
+localparam real AliasStepNm = 2.2;
+localparam int AliasCopyMargin = 40;
+
+// Plays the samples and gate of one read again at the gate rise of another
+function automatic void copy_read(read_plan source, read_plan target);
+  sector_plan from = source.sectors[0];
+  sector_plan to = target.sectors[0];
+  int shift = target.rise_clock - source.rise_clock;
+  int first = source.rise_clock - AliasCopyMargin;
+  int last = source.fall_clock + AliasCopyMargin;
+  if (first + shift <= last || last + shift >= plant.gate.size() ||
+      target.fall_clock - target.rise_clock > source.fall_clock - source.rise_clock +
+      AliasCopyMargin) begin
+    $error("read at clock %0d does not fit a copy of the read at clock %0d", target.rise_clock,
+           source.rise_clock);
+    errors++;
+    return;
+  end
+  for (int c = first; c < last; c++) begin
+    for (int k = 0; k < 4; k++) begin
+      plant.afe_r0[c+shift][k] = plant.afe_r0[c][k];
+      plant.afe_r1[c+shift][k] = plant.afe_r1[c][k];
+    end
+    plant.gate[c+shift] = plant.gate[c];
+  end
+  target.fall_clock = source.fall_clock + shift;
+  to.bits = from.bits;
+  to.col_clock.delete();
+  foreach (from.col_clock[c]) to.col_clock.push_back(from.col_clock[c] + shift);
+  to.start_clock = from.start_clock + shift;
+  to.end_clock = from.end_clock + shift;
+endfunction
+
+function automatic bit same_columns(int first_tag, int second_tag);
+  if (captured[first_tag].size() != captured[second_tag].size()) return 0;
+  foreach (captured[first_tag][c]) if (captured[first_tag][c] != captured[second_tag][c]) return 0;
+  return 1;
+endfunction
+
+task automatic test_mode3_offset();
+  read_plan alias_read;
+  read_plan dual_read;
+  int alias_tag;
+  int dual_tag;
+  int windows = 0;
+  alias_read = new_read(ModeDual, '{AliasLength});
+  dual_read  = new_read(ModeDual, '{AliasLength});
+  dual_read.gap_cols = 2000;
+  foreach (reads[r]) begin
+    reads[r].sectors[0].bank_auto = 1;
+    reads[r].sectors[0].bank_init = 0;
+    set_offsets(reads[r].sectors[0], '{0, AliasStepColumn}, '{0.0, AliasStepNm});
+  end
+  alias_read.sectors[0].mode = AliasMode;
+  alias_tag = alias_read.sectors[0].tag;
+  dual_tag = dual_read.sectors[0].tag;
+  captured[alias_tag] = {};
+  captured[dual_tag] = {};
+  fork
+    capture_columns();
+  join_none
+  play_reads();
+  copy_read(alias_read, dual_read);
+  drain();
+  read_records();
+
+  if (!same_columns(alias_tag, dual_tag)) begin
+    $error("mode 3 packet (tag %0d, %0d columns) differs from mode 2 (tag %0d, %0d columns)",
+           alias_tag, captured[alias_tag].size(), dual_tag, captured[dual_tag].size());
+    errors++;
+  end
+  if (!record_words.exists(alias_tag) || !record_words.exists(dual_tag)) begin
+    $error("no status record for tag %0d or %0d", alias_tag, dual_tag);
+    errors++;
+    return;
+  end
+  for (int w = 3; w < StatWords; w++)
+  for (int b = 0; b < 4; b++) windows += int'(record_words[alias_tag][w][8*b+:8]);
+  $display("mode3_offset: mode 3 record %08x %08x, mode 2 record %08x %08x, %0d windows decided",
+           record_words[alias_tag][0], record_words[alias_tag][2], record_words[dual_tag][0],
+           record_words[dual_tag][2], windows);
+  if (record_words[alias_tag][0][31:16] != record_words[dual_tag][0][31:16] ||
+      record_words[alias_tag][StatWords-1:1] != record_words[dual_tag][StatWords-1:1]) begin
+    $error("record of the mode 3 sector differs from that of the same sector in mode 2");
+    errors++;
+  end
+  if (!record_words[alias_tag][2][20] || windows != AliasLength / 256) begin
+    $error("mode 3 sector: BIN_VALID %0b and %0d deciding windows, expected %0d",
+           record_words[alias_tag][2][20], windows, AliasLength / 256);
+    errors++;
+  end
+endtask
+
+// Power-up from random flop contents with the reset low over one to three clock edges (set by
+// the seed in srdc_tb_top). An APB read takes the first clock after the release, and a few idle
+// clocks later come sectors of every mode.
+localparam int ShortResetIdle = 300;
+
+task automatic test_short_reset();
+  read_plan read;
+  logic [31:0] value;
+  bit setup_first;
+  bit no_wait;
+  checker_setup();
+  fork
+    apb.read(RegId, value, apb_error);
+    begin
+      @(posedge clk);
+      setup_first = psel && !penable;
+      @(posedge clk);
+      no_wait = psel && penable && pready;
+    end
+  join
+  if (!setup_first || !no_wait || apb_error || value !== IdValue) begin
+    $error("ID read in the first clock after reset: setup %0b, no wait %0b, PSLVERR %0b, 0x%08x",
+           setup_first, no_wait, apb_error, value);
+    errors++;
+  end
+  $display("short_reset: reset low over %0d clock edges", 1 + seed % 3);
+  repeat (ShortResetIdle) @(posedge clk);
+
+  read = new();
+  read.sectors.push_back(new_sector(ModeDual, 1500));
+  read.sectors.push_back(new_sector(ModeConv, 2000));
+  read.sectors.push_back(new_sector(ModeSrtr, 1200));
+  mark_last(read);
+  reads.push_back(read);
+  read = new();
+  read.sectors.push_back(new_sector(ModeSrtr, 1100));
+  read.sectors.push_back(new_sector(ModeDual, 1500));
+  mark_last(read);
+  reads.push_back(read);
+  run_reads();
+  read_records();
+endtask
+
+// Datapath resets that cut a bank_auto sector while it is still arriving. The output takes a few
+// beats of the sector's packet and is then held, the reset is written up to 100 clocks later and
+// the output released up to 300 clocks after that. Each reset waits for its flush before the next
+// read's descriptor is offered. The rates are written here, because follow_rates would share the
+// APB with the status polls.
+localparam int CutResets = 8;
+localparam int CutMinCols = 3000;
+localparam int CutMaxCols = 6000;
+localparam int CutGapCols = 4000;
+localparam int CutResetWaitMax = 100;
+localparam int CutReleaseWaitMax = 300;
+
+task automatic wait_packet_beats(int tag, int count);
+  int seen = 0;
+  while (seen < count) begin
+    @(posedge clk);
+    if (rst_n && tvalid && tready && int'(tuser[15:0]) == tag) seen++;
+  end
+endtask
+
+function automatic int columns_arrived(sector_plan sector);
+  int count = 0;
+  foreach (sector.col_clock[c]) if (sector.col_clock[c] <= play_clock) count++;
+  return count;
+endfunction
+
+task automatic test_dp_reset_cut();
+  random_source draw = new(longint'(seed) * 19 + 7);
+  read_plan cut_reads[$];
+  read_plan after_read;
+  logic [31:0] status;
+  checker_setup();
+  packet_check.check_latency = 0;
+  for (int r = 0; r < CutResets; r++) begin
+    int mode = ((r + seed) % 2 == 0) ? ModeDual : ModeSrtr;
+    read_plan read = new_read(mode, '{CutMinCols + draw.below(CutMaxCols - CutMinCols + 1)});
+    read.sectors[0].bank_auto = 1;
+    read.gap_cols = CutGapCols;
+    cut_reads.push_back(read);
+  end
+  after_read = new_read(ModeDual, '{3000, 2000});
+  after_read.gap_cols = CutGapCols;
+  foreach (after_read.sectors[s]) after_read.sectors[s].bank_auto = 1;
+  play_reads();
+  for (int r = 1; r < reads.size(); r++) hold_read(reads[r]);
+
+  foreach (cut_reads[r]) begin
+    sector_plan sector = cut_reads[r].sectors[0];
+    read_plan next_read = reads[r+1];
+    sector_plan next = next_read.sectors[0];
+    int beats = 1 + draw.below(4);
+    int reset_wait = draw.below(CutResetWaitMax + 1);
+    int release_wait = draw.below(CutReleaseWaitMax + 1);
+    int hold_column;
+    int release_column;
+    wait_packet_beats(sector.tag, beats);
+    sink.hold_low = 1;
+    hold_column = columns_arrived(sector);
+    repeat (reset_wait) @(posedge clk);
+    apb.write_ok(RegCtrl, CtrlDpReset);
+    packet_check.skip_limit = ctrl.accepted.items.size();
+    repeat (release_wait) @(posedge clk);
+    release_column = columns_arrived(sector);
+    sink.hold_low = 0;
+    $display(
+        "dp_reset_cut: tag %0d mode %0d, output held after %0d beats at column %0d, reset %0d clocks later, released %0d clocks after it at column %0d of %0d",
+        sector.tag, sector.mode, beats, hold_column, reset_wait, release_wait, release_column,
+        sector.length);
+    if (release_column >= sector.length) begin
+      $error("tag %0d had fully arrived when the output was released", sector.tag);
+      errors++;
+    end
+
+    status = StatusFlushBusy;
+    while ((status & StatusFlushBusy) != 0 && play_clock < next_read.rise_clock)
+      apb.read_ok(RegStatus, status);
+    if ((status & StatusFlushBusy) != 0) begin
+      $error("datapath reset still busy at the next read");
+      errors++;
+    end
+    apb.write_ok(RegIntStatus, IntFlushDone);
+    read_records();
+    if (nco_step(next) != nco_step(sector)) apb.write_ok(RegFeNco, nco_step(next));
+    if (sync_window(next) != sync_window(sector)) apb.write_ok(RegFeSyncWin, sync_window(next));
+    release_read(next_read);
+  end
+  drain();
+  read_records();
+
+  // The cut packet keeps OVERFLOW if the output FIFO dropped columns during the hold
+  foreach (cut_reads[r]) begin
+    int tag = cut_reads[r].sectors[0].tag;
+    int closing = packet_check.closing_status(tag);
+    if ((closing & ~SectorOverflow) != SectorTruncated || packet_check.packet_columns[tag] == 0)
+    begin
+      $error("tag %0d cut by the reset closed with status 0x%02x after %0d columns", tag, closing,
+             packet_check.packet_columns[tag]);
+      errors++;
+    end
+  end
+  foreach (after_read.sectors[s]) expect_status(after_read.sectors[s].tag, 0);
+  if (packet_check.records != ctrl.accepted.items.size()) begin
+    $error("%0d status records for %0d descriptors", packet_check.records,
+           ctrl.accepted.items.size());
+    errors++;
+  end
+endtask
+
 task automatic run_test();
   void'($value$plusargs("bank=%d", default_bank));
   mode_bank = '{default_bank, default_bank, default_bank};
@@ -1822,6 +2152,10 @@ task automatic run_test();
     "pair_lost_flush": test_pair_lost_flush();
     "miss_cascade": test_miss_cascade();
     "obuf_hold": test_obuf_hold();
+    "abort_before_run": test_abort_before_run();
+    "mode3_offset": test_mode3_offset();
+    "short_reset": test_short_reset();
+    "dp_reset_cut": test_dp_reset_cut();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
 endtask

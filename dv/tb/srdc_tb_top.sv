@@ -5,6 +5,8 @@ module srdc_tb_top;
 
   localparam realtime HalfPeriod = 0.8333ns;
   localparam int DrainLimit = 20000;
+  // Reset rise after a clock edge, inside the reset input budget
+  localparam realtime ResetReleaseDelay = 0.3ns;
 
   logic clk = 0;
   logic rst_n = 1;
@@ -257,7 +259,12 @@ module srdc_tb_top;
     // A falling edge on the reset, because a reset low from time zero never triggers the flops
     #(HalfPeriod / 4);
     rst_n = 0;
-    repeat (5) @(negedge clk);
+    if (test_name == "short_reset") begin
+      repeat (1 + seed % 3) @(posedge clk);
+      #(ResetReleaseDelay);
+    end else begin
+      repeat (5) @(negedge clk);
+    end
     rst_n = 1;
     open_dumps();
     run_test();
