@@ -381,7 +381,8 @@ cores without loading the machine past that count.
        clock 2, and its abort comes before its run could start in sector
        clock 14, in that clock or just after. Each must give one empty beat
        with ``TRUNCATED`` after the packet of the cut sector and a record
-       with zero counters, and the reads after it must match the model.
+       with ``SYNC_VALID`` clear and zero counters, and the reads after it
+       must match the model.
    * - ``mode3_offset``
      - A 4,096-column sector with descriptor mode 3, ``bank_auto`` set,
        ``bank_init`` 0 and the head stepped to 2.2 nm at column 1,500, then

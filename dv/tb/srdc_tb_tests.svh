@@ -1814,8 +1814,8 @@ task automatic test_abort_before_run();
     if (!record_words.exists(tag)) begin
       $error("tag %0d aborted in sector clock %0d has no status record", tag, abort_clocks[i]);
       errors++;
-    end else if (record_words[tag][StatWords-1:1] != '0) begin
-      $error("record of tag %0d aborted before its run has counters set", tag);
+    end else if (record_words[tag][0][25:24] != '0 || record_words[tag][StatWords-1:1] != '0) begin
+      $error("record of tag %0d aborted before its run has a sync result or counters", tag);
       errors++;
     end
   end
