@@ -1176,8 +1176,10 @@ are listed by the script but not required.
 
    * - Points
      - Case
-   * - ``CoverModeConv``, ``CoverModeSrtr``, ``CoverModeDual``
-     - A sector of every mode is paired with its descriptor.
+   * - ``CoverModeConv``, ``CoverModeSrtr``, ``CoverModeDual``,
+       ``CoverModeThree``
+     - A sector of every mode is paired with its descriptor, and one whose
+       descriptor has mode 3.
    * - ``CoverModeChangeBackToBack``
      - A back-to-back sector starts in another mode than the previous one.
    * - ``CoverClose*`` (7), ``CoverRecordFlushed``
@@ -1187,6 +1189,9 @@ are listed by the script but not required.
      - An empty packet (one beat, ``TKEEP`` zero) for each cause:
        ``SYNC_MISS``, ``DESC_LATE``, ``TRUNCATED``, ``NO_SLOT`` and
        ``ABANDONED``.
+   * - ``CoverAbortBeforeRun``
+     - The gate falls inside a paired sector less than 16 clocks after the
+       previous fall, so that the sector is aborted before its run starts.
    * - ``CoverOutputOverflow``
      - The output FIFO drops a beat.
    * - ``CoverResetPacketOpen``, ``CoverResetNoPacket``

@@ -18,6 +18,7 @@ module srdc_tb_cover
     input stat_rec_t                 stat_rec_i,
 
     // Sequencer
+    input logic                 read_gate_i,
     input logic                 pair_i,
     input logic                 pair_at_start_i,
     input logic                 chain_start_i,
@@ -131,10 +132,39 @@ module srdc_tb_cover
     end
   end
 
+  // Gate falls less than 16 clocks apart with a pairing between, so that the second abort comes
+  // before the paired sector's run could start
+  logic gate_q, gate_fell, paired_since_fall_q;
+  logic [4:0] since_fall_q;
+
+  assign gate_fell = gate_q && !read_gate_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gate_q <= 1'b1;
+      paired_since_fall_q <= 1'b0;
+      since_fall_q <= '1;
+    end else begin
+      gate_q <= read_gate_i;
+      if (gate_fell) begin
+        paired_since_fall_q <= 1'b0;
+        since_fall_q <= '0;
+      end else begin
+        if (pair_i) begin
+          paired_since_fall_q <= 1'b1;
+        end
+        if (since_fall_q != '1) begin
+          since_fall_q <= since_fall_q + 1'b1;
+        end
+      end
+    end
+  end
+
   // Modes and mode changes
   `SRDC_COVER(CoverModeConv, pair_i && queue_head_i.mode == ModeConv, clk_i, rst_ni)
   `SRDC_COVER(CoverModeSrtr, pair_i && queue_head_i.mode == ModeSrtr, clk_i, rst_ni)
   `SRDC_COVER(CoverModeDual, pair_i && queue_head_i.mode == ModeDual, clk_i, rst_ni)
+  `SRDC_COVER(CoverModeThree, pair_i && 2'(queue_head_i.mode) == 2'd3, clk_i, rst_ni)
   `SRDC_COVER(CoverModeChangeBackToBack,
               chain_start_i && pair_at_start_i && queue_head_i.mode != last_mode_q, clk_i, rst_ni)
 
@@ -159,6 +189,8 @@ module srdc_tb_cover
               rst_ni)
   `SRDC_COVER(CoverEmptyAbandoned, closing && first_beat && tkeep_i == '0 && status[StAbandoned],
               clk_i, rst_ni)
+  `SRDC_COVER(CoverAbortBeforeRun, gate_fell && paired_since_fall_q && since_fall_q < 5'd15, clk_i,
+              rst_ni)
 
   // Output overflow and datapath resets
   `SRDC_COVER(CoverOutputOverflow, drop_beat_i, clk_i, rst_ni)
@@ -247,6 +279,7 @@ bind srdc_top srdc_tb_cover u_plan_cover (
     .tuser_i        (m_axis_tuser_o),
     .stat_push_i    (stat_push),
     .stat_rec_i     (stat_rec),
+    .read_gate_i    (read_gate_i),
     .pair_i         (u_sequencer.pair),
     .pair_at_start_i(u_sequencer.pair_at_start),
     .chain_start_i  (u_sequencer.chain_start),
