@@ -448,9 +448,10 @@ there is one clock old, which matters only for the last errors of the
 previous run after the next run has started at the input, and the loop
 drops that work at the run start. Synthesized alone
 (``make synth SRDC_FILELIST=srdc_frontend.f SRDC_TOP=srdc_frontend``), the
-front end is about 76,200 cells and 9,710 um2, and it meets 600 MHz at the
-slow corner before placement with 88.9 ps to spare, from the ``flush_i``
-port into the gain shifts. Between registers the term sums keep 148.9 ps,
+front end is about 98,100 cells and 12,440 um2, and it meets 600 MHz at the
+slow corner before placement with 88.8 ps to spare, from the ``flush_i``
+port into the gain shifts. In an earlier synthesis of the same loop, between
+registers the term sums kept 148.9 ps,
 the error clock into ``integ_step_q`` and ``prop_q`` more than 1 ns, and the
 integrator 398.1 ps. Before the sums moved ahead of their register the error
 clock kept only 14.8 ps. The slip excess accumulator had 324 ps to spare,
@@ -1542,8 +1543,8 @@ specification and 500 ps outside each port of a unit. Every unit meets
      - 17.4 ps
      - ACS step-0 flag to the decisions and path metrics
    * - ``srdc_frontend`` (``srdc_frontend.f``)
-     - 76,200
-     - 88.9 ps
+     - 98,100
+     - 88.8 ps
      - ``flush_i`` to the timing loop's gain shifts
    * - ``srdc_eq_fir`` (``srdc_eq2d.f``)
      - 138,900
@@ -1675,7 +1676,7 @@ The reassembly, output FIFO, SOVA and sequencer runs were made before the
 ports were timed from a flop and have not been repeated, and their run time
 and peak memory were not recorded. The estimator
 (33,000 cells after synthesis), the registers (40,900), the LMS (about
-43,000), the FIR (138,900) and the front end (76,200) have not been laid
+43,000), the FIR (138,900) and the front end (98,100) have not been laid
 out.
 
 The ingress (``make pnr PNR_BLOCKS=srdc_frontend.f:srdc_ingress:route``)

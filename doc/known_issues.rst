@@ -135,12 +135,15 @@ Targets missed or not measured
        top level met 600 MHz with +37.7 ps worst setup slack at the slow
        corner and no violating endpoint (1,243,354 cells, 194,020 um2, 119
        minutes on 8 cores). That run predates this release's structural
-       bounds in the detector and the counted extent of a missed sector,
+       bounds in the detector, the counted extent of a missed sector, the
+       front end's queue of empty packets, the estimator's decode of mode 3
+       and the sector counters' drop of reports to a slot that is not live,
        and the whole design has not been synthesized with them. The units
        that these changes touch were synthesized alone with them: the front
-       end meets 600 MHz with +190.8 ps, the equalizer with +199.4 ps (its
+       end meets 600 MHz with +88.8 ps (98,117 cells, against +190.8 ps and
+       95,154 cells without the queue), the equalizer with +199.4 ps (its
        worst path ends at the record claim to the detector), the sequencer
-       with +308.3 ps and the SOVA with +525.8 ps (``make synth`` with
+       with +321.8 ps and the SOVA with +525.8 ps (``make synth`` with
        ``SRDC_FILELIST`` and ``SRDC_TOP`` set). The equalizer control taken
        alone misses by 126.6 ps, on paths from its input port ``end_i`` to
        its output ``keep_ptr_o`` that spend the 500 ps budgets of a unit's
@@ -322,9 +325,12 @@ Weaknesses
        gear and strong-sample level of the timing loop, the registers
        added to the estimator, the elastic buffer and the timing loop for
        timing, the equalizer's claim of a dispatch record place before each
-       stream or empty sector (``rec_claim_o``, ``rec_room_o``), and the
-       engines' wait for a promised output area (``ob_room_o``) changed the
-       design after its last review and have not had an independent review
+       stream or empty sector (``rec_claim_o``, ``rec_room_o``), the
+       engines' wait for a promised output area (``ob_room_o``), and the
+       front end's queue of empty packets for retired descriptors and
+       sectors aborted before their run, with ``retire_ready_o`` held low
+       while a paired sector is at the ports, changed the design after its
+       last review and have not had an independent review
        of their own.
    * - Reference model limits
      - A flush waits for the output port, which the model does not see, so

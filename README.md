@@ -139,7 +139,7 @@ row, timing is before placement, at the slow ASAP7 corner with ideal wires.
 | Gate-level checks | the synthesized netlist passes one top-level test, and from X leaves reset with every control output known | every unit's netlist, from the 1,199-cell reassembly to the 186,406-cell engine (sixteen units), leaves reset with its control outputs known in Icarus and passes one top-level test bit-exact with the model in place of its RTL (`smoke` seed 1, `lms` seed 25 for the LMS, `slip` seed 27 for the counters), on the RTL before this release's structural bounds and counted extent; the whole netlist and the routed netlists were not simulated | `make gl` |
 | Mutants | 30 one-line faults, at most two waived | 66 rows: 57 killed, 9 proved equivalent by proofs that `make formal` runs, none waived, no survivors | `make mutants` |
 | Formal proofs | every proof passes | 36 of 36 runs as expected (each proof passes, each control fails), the detector's record-FIFO bound without an overflow assumption and the equivalence proofs of the nine proved mutants included | `make formal` |
-| Clock | 600 MHz | before placement the whole design met it with +37.7 ps worst slack (ACS loop) and the decision-to-candidate stage with +83.4 ps, on the RTL before this release's structural bounds and counted extent, which have not been synthesized as a whole; alone with them the front end meets it by +190.8 ps, the equalizer by +199.4 ps, the sequencer by +308.3 ps and the SOVA by +525.8 ps; after placement the engine misses it (see Layout) | `make synth` (whole design, 119 minutes on 8 cores; units with `SRDC_TOP` and `SRDC_FILELIST` set) |
+| Clock | 600 MHz | before placement the whole design met it with +37.7 ps worst slack (ACS loop) and the decision-to-candidate stage with +83.4 ps, on the RTL before this release's structural bounds, counted extent, queue of empty packets in the front end, mode-3 decode in the estimator and dropped reports in the sector counters, none of which have been synthesized as a whole; alone with them the front end meets it by +88.8 ps, the equalizer by +199.4 ps, the sequencer by +321.8 ps and the SOVA by +525.8 ps; after placement the engine misses it (see Layout) | `make synth` (whole design, 119 minutes on 8 cores; units with `SRDC_TOP` and `SRDC_FILELIST` set) |
 | Size | | whole design 1,243,354 cells and 194,020 um2 with its RAM macros, each engine about 186,000 cells, the FIR 139,000, timing recovery 82,300 | `make synth`, `make gl` |
 | CI time | aimed at half an hour | met on 8 cores, missed on 2: 24 minutes on a clean clone with an empty HOME on an 8-core machine that was running other builds (144 CPU-minutes of user and system time), about 75 minutes estimated for a 2-core machine | `.ci/run` |
 
