@@ -1674,10 +1674,9 @@ Each table below comes from ``make pnr`` with ``PNR_BLOCKS`` set to that one
 block. Slack is the worst at each corner, WC the slow and BC the fast one.
 The reassembly, output FIFO, SOVA and sequencer runs were made before the
 ports were timed from a flop and have not been repeated, and their run time
-and peak memory were not recorded. The estimator
-(33,000 cells after synthesis), the registers (40,900), the LMS (about
-43,000), the FIR (138,900) and the front end (98,100) have not been laid
-out.
+and peak memory were not recorded. The registers (40,900 cells after
+synthesis), the LMS (about 43,000), the FIR (138,900) and the front end
+(98,100) have not been laid out.
 
 The ingress (``make pnr PNR_BLOCKS=srdc_frontend.f:srdc_ingress:route``)
 goes through the whole flow with every net routed, its AFE input timed from
@@ -1716,6 +1715,43 @@ dv/gl/run_reset_x.py srdc_ingress <netlist>``).
      - 10.2 mW
    * - Run time and peak memory
      - 23 minutes, 3.3 GB
+     -
+
+The offset estimator (``make pnr
+PNR_BLOCKS=srdc_offset_est.f:srdc_offset_est:route``) routes with every net
+routed and its ports timed from one of its own flops. Its routed netlist
+leaves reset with every control output known when started from X in Icarus
+(``python3 dv/gl/run_reset_x.py srdc_offset_est <netlist>``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - WC
+     - BC
+   * - Stage reached
+     - route
+     -
+   * - Worst setup slack
+     - 30.6 ps
+     - 445.2 ps
+   * - Worst hold slack
+     - 45.1 ps
+     - 11.0 ps
+   * - Reset recovery and removal
+     - 835.6 ps and 75.5 ps
+     -
+   * - Cells and utilization
+     - 32,392 in 4,137 um2, 40.3% of the core
+     -
+   * - Router DRC violations
+     - 0
+     -
+   * - Power
+     - 7.1 mW
+     - 11.7 mW
+   * - Run time and peak memory
+     - 89 minutes, 10.3 GB
      -
 
 The reassembly (``make pnr PNR_BLOCKS=srdc_detector.f:srdc_reassembly:route``)
