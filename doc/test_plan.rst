@@ -1102,7 +1102,7 @@ Results
 The figures below come from the data that the unit runners and
 ``make test-top`` (each with its coverage switch, as ``make test`` runs
 them) left, read by ``make coverage``, in the clean-clone run of ``.ci/run``, where
-``make test-top`` ran its 79 tests with eight jobs beside the other
+``make test-top`` ran its 89 tests with five jobs beside the other
 targets.
 
 .. list-table::
@@ -1114,13 +1114,13 @@ targets.
      - Measured
    * - Line points
      - 90%
-     - 860 of 860 (100%)
+     - 864 of 864 (100%)
    * - Branch points
      - 90%
-     - 868 of 876 (99.1%)
+     - 874 of 882 (99.1%)
    * - Test-plan cover points
      - all
-     - 56 of 56, one more excluded
+     - 58 of 58, one more excluded
 
 Every file not listed below has all its points hit.
 
