@@ -1945,10 +1945,11 @@ Gate-level checks
 -----------------
 
 The synthesized netlist must pass one top-level test and, started from X in
-Icarus, leave reset with every control output known. The results below are
-for the RTL before the detector's structural bounds, the counted extent of a
-missed sector, the estimator's decode of mode 3 and the sector counters' drop
-of reports to a slot that is not live. The whole netlist
+Icarus, leave reset with every control output known. The rows of timing
+recovery, the sequencer, the sector counters and the estimator are for the
+RTL of this release. The other rows are for the RTL before the detector's
+structural bounds and the counted extent of a missed sector, which changed
+the detector, the engine, the SOVA and the equalizer control among them. The whole netlist
 (1.24 M cells) is far too slow for either, so ``make gl``
 (``dv/gl/run_gate_top.py``) checks it unit by unit. Each unit is synthesized
 alone with the flow's synthesis step from ``syn/config.mk``, as ``make synth
@@ -2048,11 +2049,11 @@ into compiling the testbench, which takes about ten minutes on its own.
      - Bit-exact
      - 2 s
    * - ``srdc_sector_counters``
-     - 8,360
+     - 8,404
      - Passed
      - ``slip`` (27)
      - Bit-exact
-     - 5 s
+     - 4 s
    * - ``srdc_elastic_buf``
      - 12,408
      - Passed
@@ -2066,13 +2067,13 @@ into compiling the testbench, which takes about ten minutes on its own.
      - Bit-exact
      - 2 s
    * - ``srdc_sequencer``
-     - 26,335
+     - 26,644
      - Passed
      - ``smoke`` (1)
      - Bit-exact
-     - 1 s
+     - 3 s
    * - ``srdc_offset_est``
-     - 33,164
+     - 33,237
      - Passed
      - ``smoke`` (1)
      - Bit-exact
@@ -2090,11 +2091,11 @@ into compiling the testbench, which takes about ten minutes on its own.
      - Bit-exact
      - 7 s
    * - ``srdc_timing``
-     - 82,291
+     - 82,924
      - Passed
      - ``smoke`` (1)
      - Bit-exact
-     - 1 s
+     - 3 s
    * - ``srdc_eq_fir``
      - 138,862
      - Passed

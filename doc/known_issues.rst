@@ -55,11 +55,12 @@ Features not built or incomplete
        new port timing, the ingress and the estimator after it. Every unit's synthesized netlist
        leaves reset with its control outputs known when started from X in
        Icarus, and passes its top-level test bit-exact with the model with
-       its netlist in place of its RTL inside the RTL top (``make gl``, run
-       on the RTL before the structural bounds of the detector and the
-       counted extent of a missed sector, which changed the timing block,
-       the sequencer, the detector, the engine, the SOVA and the equalizer
-       control). The
+       its netlist in place of its RTL inside the RTL top (``make gl``).
+       Timing recovery, the sequencer, the sector counters and the
+       estimator ran on this release's RTL. The other units ran on the RTL
+       before the structural bounds of the detector and the counted extent
+       of a missed sector, which changed the detector, the engine, the SOVA
+       and the equalizer control. The
        whole netlist has not been simulated, and no routed netlist has run a
        top-level test.
 
