@@ -1672,9 +1672,9 @@ Results per unit
 
 Each table below comes from ``make pnr`` with ``PNR_BLOCKS`` set to that one
 block. Slack is the worst at each corner, WC the slow and BC the fast one.
-The reassembly, output FIFO, SOVA and sequencer runs were made before the
-ports were timed from a flop and have not been repeated, and their run time
-and peak memory were not recorded. The registers (40,900 cells after
+The reassembly, output FIFO and SOVA runs were made before the ports were
+timed from a flop and have not been repeated, and their run time and peak
+memory were not recorded. The registers (40,900 cells after
 synthesis), the LMS (about 43,000), the FIR (138,900) and the front end
 (98,100) have not been laid out.
 
@@ -1837,14 +1837,9 @@ overrun flags known in Icarus. The SOVA testbench also passes with the RAM
 wrappers built from the macro models (``--macros``).
 
 The sequencer (``make pnr PNR_BLOCKS=srdc_seqregs.f:srdc_sequencer:route``)
-has been taken through CTS and global routing, but not through detailed
-routing. Hold repair in CTS cleared 3,063 endpoints with 2,988 buffers (5.4%
-of its area), most of them fed from ports timed from the ideal edge. Its
-worst setup path runs from ``read_gate_i`` straight to ``swap_take_o``
-through the port budgets on both sides. Global routing had no overflow, and
-with its parasitics the flow found 18.2 ps of setup slack at the slow corner
-and no hold violation. The table gives the figures after CTS with placement
-parasitics.
+routes with every net routed and its ports timed from one of its own flops.
+Its routed netlist leaves reset with every control output known when started
+from X in Icarus (``python3 dv/gl/run_reset_x.py srdc_sequencer <netlist>``).
 
 .. list-table::
    :header-rows: 1
@@ -1853,19 +1848,28 @@ parasitics.
      - WC
      - BC
    * - Stage reached
-     - grt
+     - route
      -
    * - Worst setup slack
-     - 34.0 ps
-     - 364.0 ps
+     - 182.4 ps
+     - 486.9 ps
    * - Worst hold slack
-     - 27.0 ps
-     - 0.4 ps
-   * - Reset removal
-     - 10.8 ps
+     - 60.2 ps
+     - 9.0 ps
+   * - Reset recovery and removal
+     - 669.2 ps and 52.1 ps
      -
    * - Cells and utilization
-     - 34,690 in 4,181 um2, 47.2% of the core
+     - 32,065 in 3,979 um2, 44.4% of the core
+     -
+   * - Router DRC violations
+     - 0
+     -
+   * - Power
+     - 7.6 mW
+     - 12.0 mW
+   * - Run time and peak memory
+     - 98 minutes, 10.1 GB
      -
 
 An engine fits in the 13 GB that layout has on our build machine. The

@@ -29,8 +29,8 @@ Features not built or incomplete
        step.
    * - Layout
      - ``make pnr`` lays out one unit at a time and names the stage each
-       one reached. The ingress, the offset estimator, the reassembly and
-       the output FIFO are routed with no DRC violation and positive setup, hold, recovery and
+       one reached. The ingress, the offset estimator, the sequencer, the
+       reassembly and the output FIFO are routed with no DRC violation and positive setup, hold, recovery and
        removal slack at both corners. An engine fits in the 13 GB that
        layout has here (4.6 GB in global routing) and has been taken
        through placement, CTS and global routing, but its ACS step misses
@@ -48,11 +48,11 @@ Features not built or incomplete
        from one of its own flops, which removes the port-fed hold misses
        that stopped the SOVA in CTS. The SOVA now passes CTS with no hold
        violation (1,392 hold buffers), but its run was stopped in global
-       routing for lack of time. The sequencer has not been taken through detailed
-       routing. The registers, the LMS, the equalizer FIR and the front end
-       have not been laid out, because the engine's run took the time
-       there was. The reassembly and the output FIFO were routed before the
-       new port timing, the ingress and the estimator after it. Every unit's synthesized netlist
+       routing for lack of time. The registers, the LMS, the equalizer FIR
+       and the front end have not been laid out, because the engine's run
+       took the time there was. The reassembly and the output FIFO were
+       routed before the new port timing, the ingress, the estimator and
+       the sequencer after it. Every unit's synthesized netlist
        leaves reset with its control outputs known when started from X in
        Icarus, and passes its top-level test bit-exact with the model with
        its netlist in place of its RTL inside the RTL top (``make gl``).

@@ -135,7 +135,7 @@ row, timing is before placement, at the slow ASAP7 corner with ideal wires.
 | LMS, dual-reader 18 dB, head between bins | does not raise the bit-error rate | on the earlier plant: 7.29e-3 to 7.17e-3 half a bin off, 1.01e-2 to 9.10e-3 six and a half bins off (131,072 bits per point); not rerun on the filtered plant | `make lms-study` |
 | Empty-sector flood behind a held output | every packet once, in order, with its status | 55 packets (47 slotless) in order with their records, descriptor port closed at 32 in flight | `make test-top` (`empty_flood`) |
 | RTL coverage | 90% of lines and branches, every cover point | 100% of line points (864 of 864), 99.1% of branch points (874 of 882), 58 of 58 test-plan cover points, from the runs of `make test` | `make test`, then `make coverage` |
-| Layout | every net routed, no DRC violation, no negative setup or hold slack at both corners | ingress, offset estimator, reassembly and output FIFO routed with 0 DRC and positive setup, hold, recovery and removal slack at both corners (ingress with its AFE input on the AFE budget from `clk_i`: setup +29.3 and +616.7 ps, hold +19.5 and +9.1 ps, 8,444 cells at 41.4%; estimator: setup +30.6 and +445.2 ps, hold +45.1 and +11.0 ps, 32,392 cells at 40.3%, 10.3 GB peak; output FIFO: setup +513.5 and +851.9 ps, hold +21.5 and +10.3 ps, 4,026 cells and 6 macros at 31.6%); an engine (190,134 cells, 41.6%, 4.6 GB peak) through global routing with no overflow, setup -432.1 ps slow and +425.0 ps fast (ACS step -432.1 ps, candidate stage -75.4 ps), hold not repaired; SOVA through CTS with no hold violation and +246.0 ps setup, not routed; sequencer through global routing only (+18.2 ps setup); registers, LMS, FIR and front end not laid out (missed) | `make pnr` |
+| Layout | every net routed, no DRC violation, no negative setup or hold slack at both corners | ingress, offset estimator, sequencer, reassembly and output FIFO routed with 0 DRC and positive setup, hold, recovery and removal slack at both corners (ingress with its AFE input on the AFE budget from `clk_i`: setup +29.3 and +616.7 ps, hold +19.5 and +9.1 ps, 8,444 cells at 41.4%; estimator: setup +30.6 and +445.2 ps, hold +45.1 and +11.0 ps, 32,392 cells at 40.3%, 10.3 GB peak; sequencer: setup +182.4 and +486.9 ps, hold +60.2 and +9.0 ps, 32,065 cells at 44.4%; output FIFO: setup +513.5 and +851.9 ps, hold +21.5 and +10.3 ps, 4,026 cells and 6 macros at 31.6%); an engine (190,134 cells, 41.6%, 4.6 GB peak) through global routing with no overflow, setup -432.1 ps slow and +425.0 ps fast (ACS step -432.1 ps, candidate stage -75.4 ps), hold not repaired; SOVA through CTS with no hold violation and +246.0 ps setup, not routed; registers, LMS, FIR and front end not laid out (missed) | `make pnr` |
 | Gate-level checks | the synthesized netlist passes one top-level test, and from X leaves reset with every control output known | every unit's netlist, from the 1,199-cell reassembly to the 186,406-cell engine (sixteen units), leaves reset with its control outputs known in Icarus and passes one top-level test bit-exact with the model in place of its RTL (`smoke` seed 1, `lms` seed 25 for the LMS, `slip` seed 27 for the counters), timing recovery, the sequencer, the sector counters and the estimator on this release's RTL, the other units on the RTL before this release's structural bounds and counted extent; the whole netlist and the routed netlists were not simulated | `make gl` |
 | Mutants | 30 one-line faults, at most two waived | 66 rows: 57 killed, 9 proved equivalent by proofs that `make formal` runs, none waived, no survivors | `make mutants` |
 | Formal proofs | every proof passes | 36 of 36 runs as expected (each proof passes, each control fails), the detector's record-FIFO bound without an overflow assumption and the equivalence proofs of the nine proved mutants included | `make formal` |
