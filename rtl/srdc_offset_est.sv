@@ -57,9 +57,9 @@ module srdc_offset_est
   assign sector_open = beat_hist && !in_sector_q;
   assign open_ctx = ctx_i[fe_beat_i.slot];
 
-  // Mode 3 runs as dual-reader, as it does in the front end
-  assign open_srtr = open_ctx.desc.mode == ModeSrtr;
-  assign open_dual = open_ctx.desc.mode != ModeConv && !open_srtr;
+  // Mode as the front end runs it
+  assign open_srtr = datapath_mode(open_ctx.desc.mode) == ModeSrtr;
+  assign open_dual = datapath_mode(open_ctx.desc.mode) == ModeDual;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -77,6 +77,11 @@ package srdc_pkg;
     ModeDual = 2'd2
   } mode_e;
 
+  // Descriptor mode as the datapath runs it, with 3 taken as dual-reader
+  function automatic mode_e datapath_mode(mode_e mode);
+    return (mode == ModeConv || mode == ModeSrtr) ? mode : ModeDual;
+  endfunction
+
   // Sector status bits, ORed into the closing beat and the status record
   typedef enum int unsigned {
     StSyncMiss  = 0,

@@ -174,8 +174,7 @@ module srdc_timing
     end
   end
 
-  assign run_mode = (sec_ctx_i.desc.mode == ModeConv || sec_ctx_i.desc.mode == ModeSrtr) ?
-                    sec_ctx_i.desc.mode : ModeDual;
+  assign run_mode = datapath_mode(sec_ctx_i.desc.mode);
 
   logic dual, srtr;
   assign dual = mode_q == ModeDual;
