@@ -269,12 +269,14 @@ module srdc_sequencer
     end
 
     // The read of a sector past its deadline ends there, and the late descriptor's own retire
-    // abandons the rest, so the later gate fall must not
+    // abandons the rest, so the later gate fall must not. A gate fall or flush abandons the read
+    // left open after this clock's pairing and retire, so a read whose last descriptor retires
+    // in the same clock abandons nothing.
     if (deadline) begin
       read_open_d = 1'b0;
     end
     if (!kill_wait && (gate_fall || flush_take)) begin
-      abandon_d = abandon_d || read_open_q;
+      abandon_d = abandon_d || read_open_d;
     end
 
     // A read whose gate rises while a flush is requested never gets its sector, so its
