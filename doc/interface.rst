@@ -453,7 +453,8 @@ Sectors in flight
 
 A sector is in flight from the clock it is paired with its descriptor, or
 from the clock its descriptor is retired, until its status record is written.
-The sequencer tracks at most 32 sectors in flight. Each queued descriptor will
+It no longer counts in the clock in which its record is written, so
+``desc_ready_o`` can rise in that clock. The sequencer tracks at most 32 sectors in flight. Each queued descriptor will
 become one of them, by pairing or by retiring, so the descriptor port takes a
 descriptor only while the queue and the sectors in flight hold fewer than 32
 together. A retire therefore never waits for a place, because its descriptor
