@@ -1206,6 +1206,132 @@ task automatic test_pair_lost();
   check_records('{rec(172, DescLate), rec(170), rec(171)}, "after the lost pairing");
 endtask
 
+// Late read whose last retire meets its gate fall, then a read queued before its rise.
+// Tags: base (abandoned read), base+1 (its last, arriving late), base+2 and base+3 (late read),
+// base+4 and base+5 (next read).
+task automatic run_late_last_fall(input bit after_abandon, input int k, output bit same_clock);
+  int base = (after_abandon ? 700 : 600) + 10 * k;
+  int late_tag = base + 2;
+  int last_tag = base + 3;
+  int next_tag = base + 4;
+  int next_last = base + 5;
+  string name;
+  int unsigned taken;
+  int n;
+  int retired[$];
+  exp_rec_t want[$];
+
+  same_clock = 0;
+  name = after_abandon ? "after abandon" : "plain";
+  name = $sformatf("late_last_fall %s k=%0d", name, k);
+  hw_reset();
+  tick(2);
+
+  // Abandoned read, its gate falling inside the first sector
+  if (after_abandon) begin
+    push_desc(base, 40, 0);
+    tick(3);
+    read_gate = 1;
+    wait_cycles_until(10, sec_start, "abandoned read start");
+    tick(20);
+    read_gate = 0;
+    tick(10);
+    want.push_back(rec(base, Truncated));
+  end
+
+  // Late read
+  read_gate = 1;
+  wait_cycles_until(10, sec_start, "late read start");
+  tick();
+  wait_cycles_until(400, sec_abort, "deadline abort");
+  expect_eq($sformatf("%s: late sector context", name), sec_ctx_valid, 0);
+  tick(5);
+  if (after_abandon) begin
+    push_desc(base + 1, 40, 1);
+    retired.push_back((Abandoned << 16) | (base + 1));
+  end
+  push_desc(late_tag, 40, 0);
+  push_desc(last_tag, 40, 1);
+  retired.push_back((DescLate << 16) | late_tag);
+  retired.push_back((Abandoned << 16) | last_tag);
+
+  // Gate falls k clocks after the last descriptor is taken
+  n = 0;
+  while (!(desc_valid && desc_ready && desc.tag == 16'(last_tag))) begin
+    tick();
+    if (++n > 50) begin
+      fail($sformatf("%s: last descriptor never taken", name));
+      return;
+    end
+  end
+  taken = cyc;
+  while (cyc != taken + k) tick();
+  read_gate = 0;
+  same_clock = retire_valid && retire_ready && retire_tag == 16'(last_tag);
+  tick(10);
+
+  expect_eq($sformatf("%s: retires after the fall", name), retire_log.size(), retired.size());
+  foreach (retired[i])
+    if (i < retire_log.size())
+      expect_eq($sformatf("%s: retire %0d", name, i), retire_log[i], retired[i]);
+  foreach (retired[i]) want.push_back(rec(retired[i] & 16'hFFFF, retired[i] >> 16));
+
+  // Next read, queued before its gate rises
+  push_desc(next_tag, 40, 0);
+  push_desc(next_last, 40, 1);
+  n = 0;
+  while (!accept_cyc.exists(next_last) && n < 20) begin
+    tick();
+    n++;
+  end
+  tick(3);
+  expect_eq($sformatf("%s: next read descriptors taken", name), accept_cyc.exists(next_last), 1);
+  expect_eq($sformatf("%s: retires before the next rise", name), retire_log.size(),
+            retired.size());
+
+  read_gate = 1;
+  wait_cycles_until(10, sec_start, "next read start");
+  expect_eq($sformatf("%s: first sector context", name), sec_ctx_valid, 1);
+  expect_eq($sformatf("%s: first sector tag", name), sec_tag, next_tag);
+  expect_eq($sformatf("%s: first sector status", name), sec_status, 0);
+  expect_eq($sformatf("%s: first sector gate-rise flag", name), sec_first, 1);
+  tick();
+  wait_cycles_until(100, sec_start, "chained start");
+  expect_eq($sformatf("%s: second sector context", name), sec_ctx_valid, 1);
+  expect_eq($sformatf("%s: second sector tag", name), sec_tag, next_last);
+  expect_eq($sformatf("%s: second sector status", name), sec_status, 0);
+  expect_eq($sformatf("%s: second sector gate-rise flag", name), sec_first, 0);
+  tick(60);
+  read_gate = 0;
+  wait_idle();
+  expect_eq($sformatf("%s: retires at the end", name), retire_log.size(), retired.size());
+  want.push_back(rec(next_tag));
+  want.push_back(rec(next_last));
+  check_records(want, name);
+endtask
+
+// Gate fall swept across the retire of a late read's last descriptor, alone and after an
+// abandoned read. The retire in the fall clock must close the read, so the next read pairs.
+task automatic test_late_last_fall();
+  bit same_clock;
+  int hits;
+  string name;
+  for (int variant = 0; variant < 2; variant++) begin
+    name = variant == 1 ? "after abandon" : "plain";
+    hits = 0;
+    for (int k = 0; k <= 5; k++) begin
+      run_late_last_fall(variant == 1, k, same_clock);
+      if (same_clock) begin
+        hits++;
+        $display("late_last_fall: %s, last retire in the gate-fall clock at k=%0d", name, k);
+      end
+    end
+    if (hits != 1)
+      fail($sformatf("late_last_fall: %s, last retire in the gate-fall clock for %0d offsets", name,
+                     hits));
+  end
+endtask
+
 task automatic run_one(input string name, input string only);
   if (only != "" && only != name) return;
   hw_reset();
@@ -1234,6 +1360,7 @@ task automatic run_one(input string name, input string only);
     "random": test_random();
     "deadline": test_deadline();
     "pair_lost": test_pair_lost();
+    "late_last_fall": test_late_last_fall();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
@@ -1260,7 +1387,8 @@ task automatic run_all(input string only);
       "random",
       "deadline",
       "pair_lost",
-      "dp_reset_late"
+      "dp_reset_late",
+      "late_last_fall"
   };
   bit found = (only == "");
   foreach (names[i]) begin
