@@ -1206,6 +1206,109 @@ task automatic test_pair_lost();
   check_records('{rec(172, DescLate), rec(170), rec(171)}, "after the lost pairing");
 endtask
 
+// Audit probes: a waiting chained sector killed by a gate fall or by a datapath reset leaves
+// the read open, so a later reset or a fall with no sector must not abandon the owed
+// descriptor
+
+// Killed by the reset, and the gate falls after the flush
+task automatic audit_kill_flush_fall();
+  wr(16'h0118, {16'd4000, 16'd64});
+  push_desc(500, 40, 0);
+  tick(3);
+  read_gate = 1;
+  while (start_log.size() < 2) tick();
+  tick(20);
+  expect_eq("chained sector waits", sec_ctx_valid, 0);
+  ack_delay = 3;
+  wr(AddrCtrl, 32'h1);
+  wait_cycles_until(100, flush, "flush pulse");
+  tick(10);
+  read_gate = 0;
+  tick(10);
+  push_desc(501, 40, 0);
+  push_desc(502, 40, 1);
+  tick(20);
+  run_read('{503}, '{40});
+  wait_idle();
+  check_records('{rec(500), rec(501, DescLate), rec(502, Abandoned), rec(503)},
+                "kill by flush, then fall");
+endtask
+
+// Killed by the gate fall, and a reset is taken before the owed descriptor arrives
+task automatic audit_kill_fall_flush();
+  wr(16'h0118, {16'd4000, 16'd64});
+  push_desc(510, 40, 0);
+  tick(3);
+  read_gate = 1;
+  while (start_log.size() < 2) tick();
+  tick(20);
+  expect_eq("chained sector waits", sec_ctx_valid, 0);
+  read_gate = 0;
+  wait_cycles_until(4, sec_abort, "abort");
+  tick(10);
+  ack_delay = 3;
+  wr(AddrCtrl, 32'h1);
+  wait_cycles_until(100, flush, "flush pulse");
+  tick(10);
+  push_desc(511, 40, 0);
+  push_desc(512, 40, 1);
+  tick(20);
+  run_read('{513}, '{40});
+  wait_idle();
+  check_records('{rec(510), rec(511, DescLate), rec(512, Abandoned), rec(513)},
+                "kill by fall, then flush");
+endtask
+
+// The read's last descriptor retires in the clock of the gate fall, after a deadline abort and
+// after a reset taken mid-read. Both must pass with the abandon rule on the updated read state.
+task automatic audit_fall_retire_last();
+  int n;
+
+  wr(16'h0118, {16'd0, 16'd64});
+  read_gate = 1;
+  wait_cycles_until(40, sec_abort, "deadline abort");
+  tick(5);
+  push_desc(530, 40, 0);
+  push_desc(531, 40, 1);
+  n = 0;
+  while (!(retire_valid && retire_tag == 531) && n < 40) begin
+    tick();
+    n++;
+  end
+  expect_eq("retire of 531 offered", retire_valid && retire_tag == 531, 1);
+  read_gate = 0;
+  tick();
+  expect_eq("retire of 531 in the fall clock", retire_log.size(), 2);
+  tick(10);
+  wr(16'h0118, {16'd4000, 16'd64});
+  run_read('{532}, '{40});
+  wait_idle();
+  check_records('{rec(530, DescLate), rec(531, Abandoned), rec(532)}, "deadline, last at fall");
+
+  retire_log.delete();
+  push_desc(540, 400, 0);
+  tick(3);
+  read_gate = 1;
+  wait_cycles_until(10, sec_start, "start");
+  tick(20);
+  wr(AddrCtrl, 32'h1);
+  wait_cycles_until(100, flush, "flush pulse");
+  push_desc(541, 40, 1);
+  n = 0;
+  while (!(retire_valid && retire_tag == 541) && n < 80) begin
+    tick();
+    n++;
+  end
+  expect_eq("retire of 541 offered", retire_valid && retire_tag == 541, 1);
+  read_gate = 0;
+  tick();
+  expect_eq("retire of 541 in the fall clock", retire_log.size(), 1);
+  tick(10);
+  run_read('{542}, '{40});
+  wait_idle();
+  check_records('{rec(540, Flushed), rec(541, Abandoned), rec(542)}, "reset, last at fall");
+endtask
+
 task automatic run_one(input string name, input string only);
   if (only != "" && only != name) return;
   hw_reset();
@@ -1234,6 +1337,9 @@ task automatic run_one(input string name, input string only);
     "random": test_random();
     "deadline": test_deadline();
     "pair_lost": test_pair_lost();
+    "audit_kill_flush_fall": audit_kill_flush_fall();
+    "audit_kill_fall_flush": audit_kill_fall_flush();
+    "audit_fall_retire_last": audit_fall_retire_last();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
@@ -1267,5 +1373,6 @@ task automatic run_all(input string only);
     if (names[i] == only) found = 1;
     run_one(names[i], only);
   end
-  if (!found) fail($sformatf("unknown test %s", only));
+  // Probes outside the default list run only when named
+  if (!found) run_one(only, only);
 endtask
