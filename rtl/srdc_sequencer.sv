@@ -268,11 +268,11 @@ module srdc_sequencer
       end
     end
 
-    // The read of a sector past its deadline ends there, and the late descriptor's own retire
-    // abandons the rest, so the later gate fall must not. A gate fall or flush abandons the read
-    // left open after this clock's pairing and retire, so a read whose last descriptor retires
-    // in the same clock abandons nothing.
-    if (deadline) begin
+    // A read whose waiting sector is ended (deadline, gate fall or flush) ends there, and the
+    // late descriptor's own retire abandons the rest, so a later gate fall or flush must not. A
+    // gate fall or flush abandons the read left open after this clock's pairing and retire, so a
+    // read whose last descriptor retires in the same clock abandons nothing.
+    if (kill_wait) begin
       read_open_d = 1'b0;
     end
     if (!kill_wait && (gate_fall || flush_take)) begin
