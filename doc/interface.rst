@@ -429,7 +429,9 @@ sectors and while its current sector is still waiting for its descriptor,
 because that descriptor can be queued behind the ones being retired.
 
 A read is abandoned when the gate falls before the read's ``last`` sector has
-ended, or when a datapath reset is taken while the read is open. Every
+ended, or when a datapath reset is taken while the read is open. A read that
+ended with a ``DESC_LATE`` sector, whether by the deadline, a gate fall or a
+reset, is no longer open, so a later gate fall or reset abandons nothing. Every
 remaining descriptor of that read, queued or still to arrive, up to and
 including the one with ``last``, is retired with ``ABANDONED``. Nothing of an
 abandoned read can pair with a later read: a sector of the next read that
