@@ -1598,6 +1598,193 @@ task automatic test_pair_lost_flush();
   end
 endtask
 
+// A read whose chained sector waits for its descriptor, once ended by a datapath reset with the
+// gate still high and once by a gate fall with a reset after it. Either way the read ends there:
+// its next descriptor is retired DESC_LATE, the rest of it ABANDONED, and the next read pairs.
+// The wide sync window is written once each read's first sector has paired, so only the waiting
+// sector takes it and its deadline comes long after the kill.
+localparam logic [31:0] KillSyncWindow = {16'd64, 16'd4000};
+localparam int KillWaitClocks = 100;
+localparam int KillFallDelay = 20;
+localparam int KillReleaseDelay = 40;
+
+function automatic void hold_rest_of_read(read_plan read, int release_clock);
+  foreach (ctrl.pending[i])
+  for (int s = 1; s < read.sectors.size(); s++)
+  if (ctrl.pending[i].sector == read.sectors[s]) ctrl.pending[i].not_before = release_clock;
+endfunction
+
+function automatic void gate_low_from(read_plan read, int clock);
+  for (int c = clock; c < read.fall_clock; c++) plant.gate[c] = 0;
+  read.fall_clock = clock;
+endfunction
+
+task automatic wait_sector_starts(int count, int limit, output bit reached);
+  while (sector_starts < count && play_clock < limit) @(posedge clk);
+  reached = sector_starts >= count;
+endtask
+
+task automatic wait_flush(int limit, output bit done);
+  logic [31:0] status = StatusFlushBusy;
+  while ((status & StatusFlushBusy) != 0 && play_clock < limit) apb.read_ok(RegStatus, status);
+  done = (status & StatusFlushBusy) == 0;
+  if (done) apb.write_ok(RegIntStatus, IntFlushDone);
+endtask
+
+// Packet and record of one tag
+function automatic void expect_outcome(int tag, int status, int columns);
+  int packet_status = -1;
+  int packet_columns = -1;
+  int record_status = -1;
+  if (packet_check.packet_status.exists(tag)) begin
+    packet_status  = packet_check.packet_status[tag];
+    packet_columns = packet_check.packet_columns[tag];
+  end
+  if (record_words.exists(tag)) record_status = int'(record_words[tag][0][23:16]);
+  if (packet_status != status || packet_columns != columns || record_status != status) begin
+    $error(
+        "tag %0d: packet status %0d with %0d columns, record status %0d, expected status %0d with %0d columns",
+        tag, packet_status, packet_columns, record_status, status, columns);
+    errors++;
+  end
+endfunction
+
+// Outcome of every descriptor of the two cases, after the drain
+task automatic check_wait_kill(read_plan reset_read, read_plan after_reset, read_plan fall_read,
+                               read_plan after_fall);
+  int reset_tag = reset_read.sectors[0].tag;
+  int expected_tags[$];
+
+  // The reset read's first sector left before the reset, was closed by it or was flushed
+  if (packet_check.flushed.exists(reset_tag)) begin
+    $display("wait_kill: tag %0d flushed", reset_tag);
+  end else begin
+    int closing = packet_check.closing_status(reset_tag);
+    if (closing == 0) expect_outcome(reset_tag, 0, reset_read.sectors[0].length);
+    else if (closing != SectorTruncated) begin
+      $error("tag %0d in flight at the reset closed with status 0x%02x", reset_tag, closing);
+      errors++;
+    end
+    $display("wait_kill: tag %0d left with status 0x%02x", reset_tag, closing);
+    expected_tags.push_back(reset_tag);
+  end
+  expect_outcome(reset_read.sectors[1].tag, SectorDescLate, 0);
+  expect_outcome(reset_read.sectors[2].tag, SectorAbandoned, 0);
+  expect_outcome(after_reset.sectors[0].tag, 0, after_reset.sectors[0].length);
+  expect_outcome(fall_read.sectors[0].tag, 0, fall_read.sectors[0].length);
+  expect_outcome(fall_read.sectors[1].tag, SectorDescLate, 0);
+  expect_outcome(fall_read.sectors[2].tag, SectorAbandoned, 0);
+  expect_outcome(after_fall.sectors[0].tag, 0, after_fall.sectors[0].length);
+
+  // Packet order, one record per descriptor, and no start at the gates after a kill
+  for (int s = 1; s < 3; s++) expected_tags.push_back(reset_read.sectors[s].tag);
+  expected_tags.push_back(after_reset.sectors[0].tag);
+  foreach (fall_read.sectors[s]) expected_tags.push_back(fall_read.sectors[s].tag);
+  expected_tags.push_back(after_fall.sectors[0].tag);
+  if (left_tags != expected_tags) begin
+    $error("packets left in the order %p, expected %p", left_tags, expected_tags);
+    errors++;
+  end
+  if (packet_check.records != ctrl.accepted.items.size()) begin
+    $error("%0d status records for %0d descriptors", packet_check.records,
+           ctrl.accepted.items.size());
+    errors++;
+  end
+  if (sector_starts != 6) begin
+    $error("%0d sector starts, expected 6", sector_starts);
+    errors++;
+  end
+endtask
+
+task automatic test_wait_kill();
+  read_plan reset_read;
+  read_plan after_reset;
+  read_plan fall_read;
+  read_plan after_fall;
+  int kill_clock;
+  int first_tag;
+  bit reached;
+  bit flushed;
+  checker_setup();
+  next_tag = 500;
+  reset_read = new_read(ModeDual, '{3000, 3000, 3000});
+  after_reset = new_read(ModeDual, '{2000});
+  next_tag = 510;
+  fall_read = new_read(ModeDual, '{3000, 3000, 3000});
+  after_fall = new_read(ModeDual, '{2000});
+  first_tag = fall_read.sectors[0].tag;
+  fork
+    count_sector_starts();
+    log_packets();
+  join_none
+  play_reads();
+  hold_rest_of_read(reset_read, 1 << 30);
+  hold_rest_of_read(fall_read, 1 << 30);
+
+  // Reset while the chained sector waits, gate high
+  wait_play_clock(reset_read.rise_clock + 40);
+  apb.write_ok(RegFeSyncWin, KillSyncWindow);
+  wait_sector_starts(2, reset_read.fall_clock, reached);
+  if (reached) begin
+    wait_play_clock(play_clock + KillWaitClocks);
+    if (dut.u_sequencer.sec_ctx_valid_o || !read_gate) begin
+      $error("before the reset: sec_ctx_valid %0b, read gate %0b", dut.u_sequencer.sec_ctx_valid_o,
+             read_gate);
+      errors++;
+    end
+    kill_clock = play_clock;
+    apb.write_ok(RegCtrl, CtrlDpReset);
+    packet_check.skip_limit = ctrl.accepted.items.size();
+    wait_flush(reset_read.fall_clock - KillFallDelay, flushed);
+    if (!flushed) begin
+      $error("datapath reset at clock %0d still busy at the planned gate fall", kill_clock);
+      errors++;
+    end
+    apb.write_ok(RegFeSyncWin, sync_window(after_reset.sectors[0]));
+    gate_low_from(reset_read, play_clock + KillFallDelay);
+    $display("wait_kill: reset at clock %0d, flush over by %0d, gate falls at %0d", kill_clock,
+             play_clock, reset_read.fall_clock);
+  end else begin
+    $error("%0d sector starts by clock %0d, expected 2", sector_starts, play_clock);
+    errors++;
+  end
+  hold_rest_of_read(reset_read, reset_read.fall_clock + KillReleaseDelay);
+
+  // Gate fall while the chained sector waits, reset once the first sector's packet has left
+  wait_play_clock(fall_read.rise_clock + 40);
+  apb.write_ok(RegFeSyncWin, KillSyncWindow);
+  wait_sector_starts(5, fall_read.fall_clock, reached);
+  if (reached) begin
+    gate_low_from(fall_read, play_clock + KillWaitClocks);
+    wait_play_clock(fall_read.fall_clock - 1);
+    if (dut.u_sequencer.sec_ctx_valid_o) begin
+      $error("tag %0d paired before the gate fall", fall_read.sectors[1].tag);
+      errors++;
+    end
+    apb.write_ok(RegFeSyncWin, sync_window(after_fall.sectors[0]));
+    while (!packet_check.packet_status.exists(first_tag) && play_clock < after_fall.rise_clock)
+      @(posedge clk);
+    repeat (4) @(posedge clk);
+    kill_clock = play_clock;
+    apb.write_ok(RegCtrl, CtrlDpReset);
+    wait_flush(after_fall.rise_clock, flushed);
+    if (!flushed || play_clock + KillReleaseDelay + 200 > after_fall.rise_clock) begin
+      $error("datapath reset at clock %0d over by %0d leaves no room before the read at %0d",
+             kill_clock, play_clock, after_fall.rise_clock);
+      errors++;
+    end
+    $display("wait_kill: gate falls at clock %0d, reset at %0d, flush over by %0d",
+             fall_read.fall_clock, kill_clock, play_clock);
+  end else begin
+    $error("%0d sector starts by clock %0d, expected 5", sector_starts, play_clock);
+    errors++;
+  end
+  hold_rest_of_read(fall_read, play_clock + KillReleaseDelay);
+  drain();
+  read_records();
+  check_wait_kill(reset_read, after_reset, fall_read, after_fall);
+endtask
+
 // Back-to-back sectors of the longest length at a frequency offset, the first mark destroyed.
 // The missed sector takes its nominal extent, and the next mark must still fall inside its
 // window, so every later sector syncs and holds the lock bound in every block.
@@ -2125,6 +2312,7 @@ task automatic run_test();
     "hw_reset": test_hw_reset();
     "dp_reset": test_dp_reset();
     "dp_reset_late": test_dp_reset_late();
+    "wait_kill": test_wait_kill();
     "dp_reset_overflow": test_dp_reset_overflow();
     "empty_flood": test_empty_flood();
     "eq_overflow": begin
