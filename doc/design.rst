@@ -1571,9 +1571,9 @@ specification and 500 ps outside each port of a unit. Every unit meets
      - 232.4 ps
      - End-record FIFO to the bank entry pop port
    * - ``srdc_sequencer`` (``srdc_seqregs.f``)
-     - 25,900
-     - 445.6 ps
-     - Active bank input to ``copy_busy_o``
+     - 26,400
+     - 345.8 ps
+     - ``sec_end_i`` to ``swap_take_o``
    * - ``srdc_regs`` (``srdc_seqregs.f``)
      - 41,700
      - 273.1 ps
@@ -1851,25 +1851,25 @@ from X in Icarus (``python3 dv/gl/run_reset_x.py srdc_sequencer <netlist>``).
      - route
      -
    * - Worst setup slack
-     - 182.4 ps
-     - 486.9 ps
+     - 181.6 ps
+     - 481.6 ps
    * - Worst hold slack
-     - 60.2 ps
-     - 9.0 ps
+     - 69.4 ps
+     - 5.7 ps
    * - Reset recovery and removal
-     - 669.2 ps and 52.1 ps
+     - 696.1 ps and 67.4 ps
      -
    * - Cells and utilization
-     - 32,065 in 3,979 um2, 44.4% of the core
+     - 31,889 in 3,986 um2, 44.5% of the core
      -
    * - Router DRC violations
      - 0
      -
    * - Power
-     - 7.6 mW
-     - 12.0 mW
+     - 7.5 mW
+     - 11.9 mW
    * - Run time and peak memory
-     - 98 minutes, 10.1 GB
+     - 49 minutes, 10.1 GB
      -
 
 An engine fits in the 13 GB that layout has on our build machine. The
@@ -2071,11 +2071,11 @@ into compiling the testbench, which takes about ten minutes on its own.
      - Bit-exact
      - 2 s
    * - ``srdc_sequencer``
-     - 26,644
+     - 26,440
      - Passed
      - ``smoke`` (1)
      - Bit-exact
-     - 3 s
+     - 1 s
    * - ``srdc_offset_est``
      - 33,237
      - Passed

@@ -137,14 +137,15 @@ Targets missed or not measured
        corner and no violating endpoint (1,243,354 cells, 194,020 um2, 119
        minutes on 8 cores). That run predates this release's structural
        bounds in the detector, the counted extent of a missed sector, the
-       front end's queue of empty packets, the estimator's decode of mode 3
-       and the sector counters' drop of reports to a slot that is not live,
-       and the whole design has not been synthesized with them. The units
-       that these changes touch were synthesized alone with them: the front
+       front end's queue of empty packets, the estimator's decode of mode 3,
+       the sector counters' drop of reports to a slot that is not live and
+       the sequencer's end of a read at a gate fall or reset, and the
+       whole design has not been synthesized with them. The units that
+       these changes touch were synthesized alone with them: the front
        end meets 600 MHz with +88.8 ps (98,117 cells, against +190.8 ps and
        95,154 cells without the queue), the equalizer with +199.4 ps (its
        worst path ends at the record claim to the detector), the sequencer
-       with +321.8 ps and the SOVA with +525.8 ps (``make synth`` with
+       with +345.8 ps and the SOVA with +525.8 ps (``make synth`` with
        ``SRDC_FILELIST`` and ``SRDC_TOP`` set). The equalizer control taken
        alone misses by 126.6 ps, on paths from its input port ``end_i`` to
        its output ``keep_ptr_o`` that spend the 500 ps budgets of a unit's
