@@ -108,7 +108,17 @@ Unit testbenches
        stand-in sends every kind of counter report to its freed slot in each
        clock until ``flush_o``. The closed packet's record must hold only the
        reports before its ``sector_done_i``, and the next sector, which takes
-       the same slot, only its own.
+       the same slot, only its own. ``late_last_fall`` takes a late read's
+       two descriptors after its deadline, alone and after an abandoned read,
+       and drops the gate 0 to 5 clocks after its ``last`` descriptor is
+       taken, across the clock of that descriptor's retire. The next read's
+       two descriptors, queued before its gate rises, must pair with its two
+       sectors. ``kill_flush_fall`` and ``kill_fall_flush`` end a waiting
+       chained sector by a datapath reset and then a gate fall, or the other
+       way round, and the owed descriptor must be retired ``DESC_LATE``, the
+       rest of its read ``ABANDONED``, and the next read must pair.
+       ``fall_retire_last`` retires a read's ``last`` descriptor in the clock
+       of its gate fall, after a deadline abort and after a reset.
        Every test also fails on an abort pulse while the front-end stand-in
        holds no sector.
    * - Timing recovery
@@ -420,6 +430,16 @@ cores without loading the machine past that count.
        ``ID`` read whose setup phase is the first clock after the release
        must complete with no wait state, and after 300 idle clocks two reads
        of sectors in all three modes must match the model.
+   * - ``wait_kill``
+     - Two reads of three sectors whose chained second sector waits for its
+       descriptor, with a sync window wide enough that no deadline comes. The
+       first is ended by ``CTRL.DP_RESET`` with the gate high and the gate
+       falls after the flush. The second is ended by its gate fall and a
+       reset follows with no sector running. The owed descriptors, taken
+       after that, must be retired ``DESC_LATE`` and the rest of each read
+       ``ABANDONED``, and a one-sector read after each must pair and match
+       the model. The first sector of the reset read may leave whole, closed
+       with ``TRUNCATED`` or ``FLUSHED``, as the reset finds it.
    * - ``dp_reset_cut``
      - Eight one-sector reads of 3,000 to 6,000 columns with ``bank_auto``,
        dual-reader and SRTR by turns. The output takes one to four beats of
