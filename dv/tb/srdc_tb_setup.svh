@@ -3,6 +3,7 @@
 bit apb_error;
 int record_slips[int];
 logic [StatWords-1:0][31:0] record_words[int];
+int record_tags[$];  // in the order read
 int refused_writes;
 logic [31:0] fe_loop_setting = FeLoopValue;
 // Leaves FE_SYNC_WIN at its reset value instead of the window around the testbench's mark
@@ -128,6 +129,7 @@ task automatic read_records();
     record_slips[tag] = int'(words[2][15:0]);
     for (int w = 0; w < StatWords; w++) record[w] = words[w];
     record_words[tag] = record;
+    record_tags.push_back(tag);
     packet_check.note_record(tag, status, int'(words[1][15:0]));
   end
 endtask

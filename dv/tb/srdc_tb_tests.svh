@@ -2078,6 +2078,164 @@ task automatic test_dp_reset_cut();
   end
 endtask
 
+// A read whose sector finds no descriptor by its sync deadline while the gate stays high. Its
+// late descriptor and its last one come afterwards, and the gate falls k clocks after the last
+// one is taken, for k from 0 to 5, which passes the clock in which that descriptor is retired.
+// The next read's descriptors are queued while the gate is low and must pair with its sectors.
+localparam int LastFallOffsets = 6;
+localparam int LastFallDescClocks = 60;
+localparam int LastFallNextClocks = 40;
+
+int last_fall_taken[int];
+int last_fall_retired[int];
+int last_fall_seen[$];
+
+task automatic watch_last_fall();
+  logic gate_before = 0;
+  forever begin
+    @(posedge clk);
+    if (!rst_n) continue;
+    if (desc_valid && desc_ready) last_fall_taken[int'(desc.tag)] = play_clock;
+    if (dut.u_sequencer.retire_valid_o && dut.u_sequencer.retire_ready_i)
+      last_fall_retired[int'(dut.u_sequencer.retire_tag_o)] = play_clock;
+    if (gate_before && !dut.u_sequencer.read_gate_i) last_fall_seen.push_back(play_clock);
+    gate_before = dut.u_sequencer.read_gate_i;
+  end
+endtask
+
+// Empty packet and a record with zero counters
+function automatic void expect_retired(int tag, int status);
+  if (!packet_check.packet_status.exists(tag) || packet_check.packet_status[tag] != status ||
+      packet_check.packet_columns[tag] != 0) begin
+    $error("tag %0d was not retired as an empty packet with status 0x%02x", tag, status);
+    errors++;
+  end
+  if (!record_words.exists(tag)) begin
+    $error("tag %0d has no status record", tag);
+    errors++;
+  end else if (int'(record_words[tag][0][23:16]) != status || record_words[tag][0][25:24] != '0 ||
+               record_words[tag][StatWords-1:1] != '0) begin
+    $error("record of tag %0d: STAT0 0x%08x, STAT1 0x%08x, expected status 0x%02x and no counters",
+           tag, record_words[tag][0], record_words[tag][1], status);
+    errors++;
+  end
+endfunction
+
+function automatic void expect_full(sector_plan sector);
+  int tag = sector.tag;
+  if (!packet_check.packet_status.exists(tag) || packet_check.packet_status[tag] != 0 ||
+      packet_check.packet_columns[tag] != sector.length) begin
+    $error("tag %0d did not leave with its %0d columns and status 0", tag, sector.length);
+    errors++;
+  end
+  if (!record_words.exists(tag)) begin
+    $error("tag %0d has no status record", tag);
+    errors++;
+  end else if (record_words[tag][0][23:16] != 0 ||
+               int'(record_words[tag][1][15:0]) != sector.length) begin
+    $error("record of tag %0d: status 0x%02x and %0d columns, expected 0 and %0d", tag,
+           record_words[tag][0][23:16], record_words[tag][1][15:0], sector.length);
+    errors++;
+  end
+endfunction
+
+task automatic test_late_last_fall();
+  read_plan late_reads[$];
+  read_plan next_reads[$];
+  int expected_tags[$];
+  logic [31:0] window;
+  int deadline;
+  bit crossed = 0;
+  checker_setup();
+  for (int k = 0; k < LastFallOffsets; k++) begin
+    late_reads.push_back(new_read(ModeDual, '{1000, 100}));
+    next_reads.push_back(new_read(ModeDual, '{3000, 2000}));
+  end
+  foreach (reads[r])
+    foreach (reads[r].sectors[s]) expected_tags.push_back(reads[r].sectors[s].tag);
+  window = sync_window(late_reads[0].sectors[0]);
+  deadline = (int'(window[15:0]) + int'(window[31:16]) + 3) / 4;
+  fork
+    watch_last_fall();
+    log_packets();
+    count_sector_starts();
+  join_none
+  play_reads();
+
+  // Late descriptor well past the deadline, the last one right behind it, then the fall
+  foreach (late_reads[k]) begin
+    read_plan late = late_reads[k];
+    read_plan next = next_reads[k];
+    int take = late.rise_clock + deadline + LastFallDescClocks;
+    int fall = take + 1 + k;
+    if (fall >= late.fall_clock || fall + LastFallNextClocks + 20 >= next.rise_clock)
+      $fatal(1, "late read %0d: the planned fall at clock %0d does not fit its media", k, fall);
+    for (int c = fall; c < late.fall_clock; c++) plant.gate[c] = 0;
+    late.fall_clock = fall;
+    foreach (ctrl.pending[p]) begin
+      if (ctrl.pending[p].sector == late.sectors[0]) ctrl.pending[p].not_before = take;
+      if (ctrl.pending[p].sector == next.sectors[0])
+        ctrl.pending[p].not_before = fall + LastFallNextClocks;
+    end
+  end
+  fork
+    follow_rates();
+    poll_records();
+  join_none
+  drain();
+  polling = 0;
+  repeat (200) @(posedge clk);
+  read_records();
+
+  // Each fall against the handshake and the retire of the last descriptor
+  foreach (late_reads[k]) begin
+    int late_tag = late_reads[k].sectors[0].tag;
+    int rest_tag = late_reads[k].sectors[1].tag;
+    int fall = late_reads[k].fall_clock;
+    int seen = -1;
+    if (!last_fall_taken.exists(late_tag) || !last_fall_taken.exists(rest_tag) ||
+        last_fall_taken[late_tag] != fall - k - 1 || last_fall_taken[rest_tag] != fall - k) begin
+      $error("late read %0d: tags %0d and %0d not taken in clocks %0d and %0d", k, late_tag,
+             rest_tag, fall - k - 1, fall - k);
+      errors++;
+      continue;
+    end
+    foreach (last_fall_seen[i])
+    if (seen < 0 && last_fall_seen[i] >= fall) seen = last_fall_seen[i];
+    if (seen < 0 || !last_fall_retired.exists(rest_tag)) begin
+      $error("late read %0d: no gate fall or no retire of tag %0d at the sequencer", k, rest_tag);
+      errors++;
+      continue;
+    end
+    $display("late_last_fall: k %0d, tag %0d taken in clock %0d, retired +%0d, gate low +%0d",
+             k, rest_tag, fall - k, last_fall_retired[rest_tag] - (fall - k), seen - (fall - k));
+    if (seen == last_fall_retired[rest_tag]) crossed = 1;
+  end
+  if (!crossed) begin
+    $error("no gate fall reached the sequencer in the clock of a last descriptor's retire");
+    errors++;
+  end
+
+  // Outcome of every descriptor, and the order of the packets and of the records
+  foreach (late_reads[k]) begin
+    expect_retired(late_reads[k].sectors[0].tag, SectorDescLate);
+    expect_retired(late_reads[k].sectors[1].tag, SectorAbandoned);
+    foreach (next_reads[k].sectors[s]) expect_full(next_reads[k].sectors[s]);
+  end
+  if (left_tags != expected_tags) begin
+    $error("%0d packets leave out of descriptor order", left_tags.size());
+    errors++;
+  end
+  if (record_tags != expected_tags) begin
+    $error("%0d status records out of descriptor order", record_tags.size());
+    errors++;
+  end
+  if (sector_starts != 3 * LastFallOffsets) begin
+    $error("%0d sector starts, expected one per late read and two per next read", sector_starts);
+    errors++;
+  end
+endtask
+
 task automatic run_test();
   void'($value$plusargs("bank=%d", default_bank));
   mode_bank = '{default_bank, default_bank, default_bank};
@@ -2156,6 +2314,7 @@ task automatic run_test();
     "mode3_offset": test_mode3_offset();
     "short_reset": test_short_reset();
     "dp_reset_cut": test_dp_reset_cut();
+    "late_last_fall": test_late_last_fall();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
 endtask
