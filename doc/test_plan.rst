@@ -430,6 +430,16 @@ cores without loading the machine past that count.
        ``ID`` read whose setup phase is the first clock after the release
        must complete with no wait state, and after 300 idle clocks two reads
        of sectors in all three modes must match the model.
+   * - ``late_last_fall``
+     - Six pairs of reads. In each, a read's gate rises with the queue empty
+       and stays high past the sync deadline, its two descriptors are taken
+       60 clocks later, and the gate falls 0 to 5 clocks after the ``last``
+       one is taken, which crosses the clock of that descriptor's retire. The
+       next read's two descriptors are queued while the gate is low. The late
+       read's descriptors must leave as empty packets with ``DESC_LATE`` and
+       ``ABANDONED``, the next read's must pair with its two sectors and match
+       the model, and packets and records must follow descriptor order. The
+       test also fails if no gate fall meets that retire in the same clock.
    * - ``wait_kill``
      - Two reads of three sectors whose chained second sector waits for its
        descriptor, with a sync window wide enough that no deadline comes. The
