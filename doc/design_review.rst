@@ -342,3 +342,24 @@ or its entry in the known issues.
      - Not fixed. Unit ports would have to be timed against the unit's own
        insertion delay (known issues, "Layout").
      - ``make pnr`` with the SOVA
+   * - T-6
+     - A late read's ``last`` descriptor retired in the clock in which its
+       gate falls left the read marked abandoned, so the next read's
+       descriptors were retired ``ABANDONED`` before its gate rose and every
+       later read paired one read off.
+     - Serious
+     - A gate fall or reset abandons only the read still open after the
+       same clock's pairing and retire.
+     - Sequencer ``late_last_fall`` and ``fall_retire_last``, top level
+       ``late_last_fall``
+   * - T-7
+     - A chained sector waiting for its descriptor and ended by a gate fall
+       or a datapath reset left its read open, so a later reset or gate fall
+       abandoned the read again. The owed descriptor was then retired
+       ``ABANDONED``, the next read's first descriptor ``DESC_LATE``, and
+       every later read paired one descriptor off.
+     - Serious
+     - Every end of a waiting sector (deadline, gate fall or reset) closes
+       its read.
+     - Sequencer ``kill_flush_fall`` and ``kill_fall_flush``, top level
+       ``wait_kill``
