@@ -354,13 +354,13 @@ Weaknesses
      - ``make slip-study`` has not been run again since the AFE filter and
        the loop changes, so the margins above are from the earlier plant.
    * - CI on fewer cores
-     - CI aims at half an hour. ``.ci/run`` took 24 minutes on a clean
-       clone of an 8-core machine that was running other builds (144
-       CPU-minutes of user and system time), which meets it. With this
-       release's suite it took 48 minutes on five cores of an 8-core
-       machine while a layout ran on the other three. A 2-core
-       machine would need about 75 minutes, so the target is missed there by
-       45 minutes, although the run stays within the 120 minutes that CI
+     - CI aims at half an hour. ``.ci/run`` took 19 minutes on a clean
+       clone of this release on an otherwise idle 8-core machine, which
+       meets it. With the previous release's suite it took 24 minutes on an
+       8-core machine running other builds (144 CPU-minutes of user and
+       system time) and 48 minutes on five cores of an 8-core machine while
+       a layout ran on the other three. A 2-core machine would need about 75
+       minutes, so the target is missed there by 45 minutes, although the run stays within the 120 minutes that CI
        allows. A mutant run stopped at its time limit can take make's job
        slots with it, which lowers the parallelism for the rest of the run.
    * - Macro behaviour
