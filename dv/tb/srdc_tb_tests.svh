@@ -2357,8 +2357,7 @@ task automatic test_late_last_fall();
     int fall = take + 1 + k;
     if (fall >= late.fall_clock || fall + LastFallNextClocks + 20 >= next.rise_clock)
       $fatal(1, "late read %0d: the planned fall at clock %0d does not fit its media", k, fall);
-    for (int c = fall; c < late.fall_clock; c++) plant.gate[c] = 0;
-    late.fall_clock = fall;
+    gate_low_from(late, fall);
     foreach (ctrl.pending[p]) begin
       if (ctrl.pending[p].sector == late.sectors[0]) ctrl.pending[p].not_before = take;
       if (ctrl.pending[p].sector == next.sectors[0])
