@@ -292,10 +292,13 @@ module srdc_sequencer
 
     // Only a datapath reset asked for after the pairing was lost restores it. It does so as the
     // flush is requested, not when it completes, because a flush can wait behind a stalled output
-    // for any time, and a read that starts meanwhile must be counted as owed.
+    // for any time, and a read that starts meanwhile must be counted as owed. The rest of a read
+    // half retired before the reset is never offered, so the next descriptor starts a new read.
     if (fl_state_q == FlIdle && dp_reset_i && lost_q) begin
       late_d = '0;
       lost_d = 1'b0;
+      abandon_d = 1'b0;
+      read_open_d = 1'b0;
     end
   end
 
@@ -550,9 +553,10 @@ module srdc_sequencer
   `SRDC_ASSERT(PairOnce, !(pair && retire_fire), clk_i, rst_ni)
   `SRDC_ASSERT(LateCountNoWrap, late_event && late_q == '1 |-> late_d == '1, clk_i, rst_ni)
   `SRDC_ASSERT(NoSectorWhileLost, lost_q |-> !start && !cur_active_q, clk_i, rst_ni)
-  `SRDC_ASSERT(LostEndsAtRequest,
-               fl_state_q == FlIdle && dp_reset_i && lost_q |=> !lost_q && late_q == '0, clk_i,
-               rst_ni)
+  `SRDC_ASSERT(
+      LostEndsAtRequest,
+      fl_state_q == FlIdle && dp_reset_i && lost_q |=> !lost_q && late_q == '0 && !abandon_q && !read_open_q,
+      clk_i, rst_ni)
   `SRDC_ASSERT(RiseInFlushOwed, gate_rise && fl_state_q == FlRequest && !lost_q |-> late_event,
                clk_i, rst_ni)
   `SRDC_ASSERT(PairInDeadline, pair_late |-> deadline_left_q != '0, clk_i, rst_ni)
