@@ -1651,7 +1651,8 @@ block rarely exceeds even though dozens of blocks are checked after every
 asperity. The relock column ``r`` is the first block start from ``e + 1`` on
 from which both of these hold up to the sector end:
 
-- every complete block has at most ``Q`` errors;
+- every complete block has at most ``Q`` errors, or has ``Q`` or more in a
+  decode of the same samples without the asperity;
 - the ``n`` complete blocks together have at most
   ``n * m + 3.09 * sqrt(n * v)`` errors (the run bound).
 

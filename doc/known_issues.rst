@@ -106,7 +106,10 @@ Targets missed or not measured
        conventional mode in seeds 26 and 27 (0 columns). In seed 25 the
        conventional first sector of the read passes half a bit near column
        1,150, before its asperity at column 1,596, so relock cannot be
-       judged there.
+       judged there. The testbench makes no decode without the asperity, so
+       it holds every block to ``Q`` without the rule's exception for blocks
+       that reach ``Q`` in that decode. It can fail a sector that the rule
+       passes, never the other way.
    * - Fixed-point loss on the whole chain
      - Missed. ``make fxloss`` runs the dual-reader chain from ADC samples at
        0.1% offset on two disjoint draws of 16 sectors of 16,384 columns per

@@ -276,13 +276,14 @@ cores without loading the machine past that count.
    * - ``asperity_relock``
      - 64- and 256-sample asperities on one and on both readers in
        dual-reader mode at 30 dB, measuring the relock column against the
-       relock rule of the specification.
+       block and run bounds of the specification's relock rule.
    * - ``asperity_relock_all``
      - One mode per entry at the plant's 18 dB and 0.1% frequency offset,
        three 6,144-column sectors with asperities on both readers: 64 and
        256 samples from column 1,600, and 256 samples from column 0, right
-       after the sync mark. Relock is checked against the specification's
-       rule and the relock column of each sector is printed.
+       after the sync mark. Relock is checked against the block and run
+       bounds of the specification's rule and the relock column of each
+       sector is printed.
    * - ``lock_hold``
      - One 32,768-column sector per entry in the mode given by the entry, at
        +0.1% or -0.1% frequency offset, with its bit errors against the
