@@ -523,14 +523,18 @@ sequencer gives up the pairing instead. It sets ``STATUS.PAIR_LOST``, starts
 no sector at any later rise of the gate, and retires every descriptor it
 takes as if each read's sector had been late, the first descriptor of each
 read with ``DESC_LATE`` and the rest of the read with ``ABANDONED``. Only a
-datapath reset written while ``STATUS.PAIR_LOST`` is set ends this. In its
-first ``flush_req_o`` clock the count of owed descriptors is zero and
-``STATUS.PAIR_LOST`` is low. A read whose gate rises from that clock on
-while the flush is still pending is owed a descriptor like any read that
-starts during a flush (see `Datapath reset`_), and the reads after the flush
-pair with the descriptors that follow. Software should therefore offer only
-descriptors of reads that start after the reset was written, including those
-that start during the flush.
+datapath reset whose write has its setup phase while ``STATUS.PAIR_LOST`` is
+set ends this. In its first ``flush_req_o`` clock the count of owed
+descriptors is zero and ``STATUS.PAIR_LOST`` is low. A descriptor taken
+before that clock is still retired by the rule above, after the flush if it
+is still queued, and a read whose rest was not taken by then ends with its
+last queued descriptor. A read whose gate rises from that clock on while the
+flush is still pending is owed a descriptor like any read that starts
+during a flush (see `Datapath reset`_), and the reads after the flush pair
+with the descriptors that follow. Software should therefore offer only
+descriptors of reads whose gate rises in or after the first ``flush_req_o``
+clock, including those that start during the flush. A read whose gate rises
+earlier gets no sector and owes nothing.
 
 Example: ``STATUS.PAIR_LOST`` is set and the output has been held not ready
 for a while. ``CTRL.DP_RESET`` is written, ``flush_req_o`` rises in clock

@@ -378,18 +378,12 @@ Weaknesses
        overrun, because holding the output alone never makes the
        reassembly stop reading. Only the assertion ``NoOutputBufferOverrun``
        and the soft-output unit's ``room`` case check the bound itself.
-   * - Sequencer cases the specification leaves open
+   * - Abort in the flush-ack clock
      - A gate fall or sync deadline in the clock in which a datapath reset
        is taken (the ``flush_ack_i`` clock) gives the waiting sector no
        ``sec_abort_o``, because the ``flush_o`` pulse of the next clock ends
-       it. The rule for ``sec_abort_o`` does not name that clock. The reset
-       that ends given-up pairing clears the owed count but not a read that
-       was half retired when pairing was given up. The rest of that read is
-       still retired ``ABANDONED`` after the reset, and if the controller
-       offers only reads that start after the reset, as "Sectors in flight"
-       asks, the first of those reads is retired ``ABANDONED`` up to its
-       ``last``. The specification does not say which rule wins. Neither
-       case has a test.
+       it. The rule for ``sec_abort_o`` does not name that clock. The case
+       has no test.
    * - Engine start after reset
      - After a hardware reset an engine waits one 64-step slot before it
        takes its first column. After a flush it can start at once. The

@@ -116,7 +116,8 @@ module srdc_sequencer
   logic read_open_d, read_open_q;
   logic abandon_d, abandon_q;
   logic [LateCountW-1:0] late_d, late_q;
-  logic lost_d, lost_q;
+  logic lost_d, lost_q, lost_at_write_q;
+  logic [QueueCountW-1:0] stale_d, stale_q;
   logic start_q, abort_q;
 
   // Context slots
@@ -140,7 +141,7 @@ module srdc_sequencer
   logic [DeadlineW-1:0] deadline_start;
   logic retire_pending, head_free;
   logic retire_fire, pair_at_start, pair_late, pair;
-  logic drain_pop;
+  logic drain_pop, lost_reset;
   logic stat_push_d, stat_push_q;
   stat_rec_t stat_rec_d, stat_rec_q;
   sector_cnt_t [NumSlots-1:0] slot_cnt;
@@ -150,6 +151,11 @@ module srdc_sequencer
   assign flush_take = (fl_state_q == FlRequest) && flush_ack_i;
   assign starts_ok = (fl_state_q != FlRequest) && !lost_q;
   assign end_now = sec_end_i && cur_active_q;
+
+  // Only a reset whose write found the pairing already lost restores it. The register write
+  // comes a clock before dp_reset_i, and software that read PAIR_LOST low then still owes its
+  // late descriptors.
+  assign lost_reset = (fl_state_q == FlIdle) && dp_reset_i && lost_at_write_q;
 
   // A sector still waiting for its descriptor in the last clock of its sync window is late, so
   // its extent never depends on when a descriptor pairs
@@ -164,8 +170,9 @@ module srdc_sequencer
   assign late_event = kill_wait || (gate_rise && !starts_ok && !lost_q);
 
   // Late and abandoned descriptors leave before anything can pair with the queue head. With the
-  // pairing lost, every descriptor is retired.
-  assign retire_pending = abandon_q || (late_q != '0) || lost_q;
+  // pairing lost, every descriptor is retired, and so is every one taken before the reset that
+  // restores it.
+  assign retire_pending = abandon_q || (late_q != '0) || lost_q || (stale_q != '0);
   assign head_free = !queue_empty && !retire_pending;
   assign retire_valid_o = retire_pending && !queue_empty && (fl_state_q == FlIdle);
   assign retire_tag_o = queue_head.tag;
@@ -255,15 +262,24 @@ module srdc_sequencer
     abandon_d = abandon_q;
     late_d = late_q;
     lost_d = lost_q;
+    stale_d = stale_q;
 
     if (pair || retire_fire) begin
       read_open_d = !queue_head.last;
     end
 
-    // Retiring a descriptor that is not its read's last leaves the rest of that read abandoned
+    // Retiring a descriptor that is not its read's last leaves the rest of that read abandoned.
+    // The rest of a read taken before the reset that ended given-up pairing is never offered, so
+    // that read ends with its last queued descriptor.
     if (retire_fire) begin
       abandon_d = !queue_head.last;
-      if (!abandon_q && late_q != '0) begin
+      if (stale_q != '0) begin
+        stale_d = stale_q - 1'b1;
+        if (stale_q == QueueCountW'(1)) begin
+          abandon_d   = 1'b0;
+          read_open_d = 1'b0;
+        end
+      end else if (!abandon_q && late_q != '0) begin
         late_d = late_d - 1'b1;
       end
     end
@@ -290,15 +306,18 @@ module srdc_sequencer
       end
     end
 
-    // Only a datapath reset asked for after the pairing was lost restores it. It does so as the
-    // flush is requested, not when it completes, because a flush can wait behind a stalled output
-    // for any time, and a read that starts meanwhile must be counted as owed. The rest of a read
-    // half retired before the reset is never offered, so the next descriptor starts a new read.
-    if (fl_state_q == FlIdle && dp_reset_i && lost_q) begin
-      late_d = '0;
-      lost_d = 1'b0;
-      abandon_d = 1'b0;
-      read_open_d = 1'b0;
+    // The pairing comes back as the flush is requested, not when it completes, because a flush
+    // can wait behind a stalled output for any time, and a read that starts meanwhile must be
+    // counted as owed. The descriptors still queued are retired first, and with none the next
+    // descriptor starts a read.
+    if (lost_reset) begin
+      late_d  = '0;
+      lost_d  = 1'b0;
+      stale_d = queue_count_d;
+      if (queue_count_d == '0) begin
+        abandon_d   = 1'b0;
+        read_open_d = 1'b0;
+      end
     end
   end
 
@@ -487,6 +506,8 @@ module srdc_sequencer
       abandon_q <= 1'b0;
       late_q <= '0;
       lost_q <= 1'b0;
+      lost_at_write_q <= 1'b0;
+      stale_q <= '0;
       start_q <= 1'b0;
       abort_q <= 1'b0;
       live_q <= '0;
@@ -514,6 +535,8 @@ module srdc_sequencer
       abandon_q <= abandon_d;
       late_q <= late_d;
       lost_q <= lost_d;
+      lost_at_write_q <= lost_q;
+      stale_q <= stale_d;
       start_q <= start;
       abort_q <= abort;
       live_q <= live_d;
@@ -555,8 +578,15 @@ module srdc_sequencer
   `SRDC_ASSERT(NoSectorWhileLost, lost_q |-> !start && !cur_active_q, clk_i, rst_ni)
   `SRDC_ASSERT(
       LostEndsAtRequest,
-      fl_state_q == FlIdle && dp_reset_i && lost_q |=> !lost_q && late_q == '0 && !abandon_q && !read_open_q,
+      lost_reset |=> !lost_q && late_q == '0 && (stale_q != '0 || (!abandon_q && !read_open_q)),
       clk_i, rst_ni)
+  `SRDC_ASSERT(LostStaysOnLateWrite,
+               fl_state_q == FlIdle && dp_reset_i && lost_q && !lost_at_write_q |=> lost_q, clk_i,
+               rst_ni)
+  `SRDC_ASSERT(StaleQueued, stale_q <= queue_count, clk_i, rst_ni)
+  `SRDC_ASSERT(StaleEndsRead,
+               retire_fire && stale_q == QueueCountW'(1) |=> !abandon_q && !read_open_q, clk_i,
+               rst_ni)
   `SRDC_ASSERT(RiseInFlushOwed, gate_rise && fl_state_q == FlRequest && !lost_q |-> late_event,
                clk_i, rst_ni)
   `SRDC_ASSERT(PairInDeadline, pair_late |-> deadline_left_q != '0, clk_i, rst_ni)
