@@ -1434,6 +1434,99 @@ task automatic test_fall_retire_last();
   check_records('{rec(540, Flushed), rec(541, Abandoned), rec(542)}, "reset, last at fall");
 endtask
 
+// Shortest window and 256 reads without a descriptor, so the last late sector can't be counted
+task automatic lose_pairing();
+  wr(16'h0118, {16'd0, 16'd64});
+  for (int r = 0; r < 256; r++) begin
+    read_gate = 1;
+    tick(24);
+    read_gate = 0;
+    tick(2);
+  end
+  expect_eq("pairing given up", pair_lost, 1);
+endtask
+
+// With pairing given up, the first descriptor of a read is retired and the rest of that read is
+// never offered. The datapath reset is written k clocks after the descriptor is offered.
+// Tags: base (the half-retired read), base+1 (a one-descriptor read after the reset), base+2 to
+// base+4 (a three-descriptor read after it).
+task automatic run_lost_reset_open(input int k, output bit same_clock);
+  int base = 800 + 10 * k;
+  string name;
+  int retire_cyc = -1;
+  int reset_cyc = -1;
+  int n;
+
+  same_clock = 0;
+  name = $sformatf("lost_reset_open k=%0d", k);
+  hw_reset();
+  tick(2);
+  lose_pairing();
+  start_log.delete();
+
+  // Clock of the retire of base, and the clock in which the idle sequencer sees dp_reset_i
+  push_desc(base, 40, 0);
+  fork
+    begin
+      tick(k);
+      wr(AddrCtrl, 32'h1);
+    end
+    begin
+      n = 0;
+      while (n <= 40) begin
+        if (retire_valid && retire_ready && retire_tag == 16'(base)) retire_cyc = int'(cyc);
+        if (dp_reset && !flush_busy) begin
+          reset_cyc = int'(cyc);
+          break;
+        end
+        tick();
+        n++;
+      end
+    end
+  join
+  if (reset_cyc < 0) begin
+    fail($sformatf("%s: datapath reset never reached the sequencer", name));
+    return;
+  end
+  if (retire_cyc < 0) fail($sformatf("%s: first descriptor not retired by the reset clock", name));
+  same_clock = retire_cyc == reset_cyc;
+  expect_eq($sformatf("%s: retires before the flush", name), retire_log.size(), 1);
+  if (retire_log.size() != 0)
+    expect_eq($sformatf("%s: first descriptor retire", name), retire_log[0],
+              (DescLate << 16) | base);
+
+  wait_cycles_until(100, flush, "flush pulse");
+  tick(10);
+  expect_eq($sformatf("%s: pairing restored", name), pair_lost, 0);
+  rd_expect(AddrStatus, 32'h0, 32'hC);
+
+  // Reads that start after the reset, each with its own descriptors
+  wr(16'h0118, {16'd256, 16'd64});
+  run_read('{base + 1}, '{40});
+  run_read('{base + 2, base + 3, base + 4}, '{40, 40, 40});
+  wait_idle();
+  expect_eq($sformatf("%s: retires at the end", name), retire_log.size(), 1);
+  expect_eq($sformatf("%s: starts after the reset", name), start_log.size(), 4);
+  check_records('{rec(base, DescLate | Flushed), rec(base + 1), rec(base + 2), rec(base + 3),
+                  rec(base + 4)}, name);
+endtask
+
+// Datapath reset swept from the clock of that retire (k=1) to five clocks after it. A write at k=0
+// would reach the sequencer with the descriptor still queued.
+task automatic test_lost_reset_open();
+  bit same_clock;
+  int hits = 0;
+  for (int k = 1; k <= 6; k++) begin
+    run_lost_reset_open(k, same_clock);
+    if (same_clock) begin
+      hits++;
+      $display("lost_reset_open: reset in the retire clock of the first descriptor at k=%0d", k);
+    end
+  end
+  if (hits != 1)
+    fail($sformatf("lost_reset_open: reset in the retire clock for %0d offsets", hits));
+endtask
+
 task automatic run_one(input string name, input string only);
   if (only != "" && only != name) return;
   hw_reset();
@@ -1466,6 +1559,7 @@ task automatic run_one(input string name, input string only);
     "kill_flush_fall": test_kill_flush_fall();
     "kill_fall_flush": test_kill_fall_flush();
     "fall_retire_last": test_fall_retire_last();
+    "lost_reset_open": test_lost_reset_open();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
@@ -1496,7 +1590,8 @@ task automatic run_all(input string only);
       "late_last_fall",
       "kill_flush_fall",
       "kill_fall_flush",
-      "fall_retire_last"
+      "fall_retire_last",
+      "lost_reset_open"
   };
   bit found = (only == "");
   foreach (names[i]) begin
