@@ -273,6 +273,7 @@ module srdc_seqregs_tb;
   int retire_log[$];
   int out_latency = 8;
   bit out_hold = 0;
+  bit retire_hold = 0;
   bit out_open_head = 0;
   bit out_open_media = 0;
   int ack_delay = 3;
@@ -286,7 +287,7 @@ module srdc_seqregs_tb;
   bit flush_closed;
   bit fe_closed;
 
-  assign retire_ready = !fe_in || !fe_ctx_ok;
+  assign retire_ready = (!fe_in || !fe_ctx_ok) && !retire_hold;
 
   function automatic book_t empty_book();
     book_t b;
@@ -681,6 +682,7 @@ module srdc_seqregs_tb;
     read_gate = 0;
     desc_q.delete();
     out_hold = 0;
+    retire_hold = 0;
     out_open_head = 0;
     out_open_media = 0;
     out_latency = 8;

@@ -1447,7 +1447,9 @@ task automatic lose_pairing();
 endtask
 
 // With pairing given up, the first descriptor of a read is retired and the rest of that read is
-// never offered. The datapath reset is written k clocks after the descriptor is offered.
+// never offered. The datapath reset is written k clocks after the descriptor is offered. At k=0
+// the sequencer sees the reset in the clock it takes the descriptor, which is then retired after
+// the flush.
 // Tags: base (the half-retired read), base+1 (a one-descriptor read after the reset), base+2 to
 // base+4 (a three-descriptor read after it).
 task automatic run_lost_reset_open(input int k, output bit same_clock);
@@ -1488,17 +1490,25 @@ task automatic run_lost_reset_open(input int k, output bit same_clock);
     fail($sformatf("%s: datapath reset never reached the sequencer", name));
     return;
   end
-  if (retire_cyc < 0) fail($sformatf("%s: first descriptor not retired by the reset clock", name));
+  if (!accept_cyc.exists(base) || accept_cyc[base] > reset_cyc)
+    fail($sformatf("%s: first descriptor not taken by the reset clock", name));
   same_clock = retire_cyc == reset_cyc;
-  expect_eq($sformatf("%s: retires before the flush", name), retire_log.size(), 1);
-  if (retire_log.size() != 0)
-    expect_eq($sformatf("%s: first descriptor retire", name), retire_log[0],
-              (DescLate << 16) | base);
+  if (k == 0) begin
+    expect_eq($sformatf("%s: retires before the flush", name), retire_log.size(), 0);
+  end else begin
+    if (retire_cyc < 0)
+      fail($sformatf("%s: first descriptor not retired by the reset clock", name));
+    expect_eq($sformatf("%s: retires before the flush", name), retire_log.size(), 1);
+  end
 
   wait_cycles_until(100, flush, "flush pulse");
   tick(10);
   expect_eq($sformatf("%s: pairing restored", name), pair_lost, 0);
   rd_expect(AddrStatus, 32'h0, 32'hC);
+  expect_eq($sformatf("%s: retires after the flush", name), retire_log.size(), 1);
+  if (retire_log.size() != 0)
+    expect_eq($sformatf("%s: first descriptor retire", name), retire_log[0],
+              (DescLate << 16) | base);
 
   // Reads that start after the reset, each with its own descriptors
   wr(16'h0118, {16'd256, 16'd64});
@@ -1507,16 +1517,16 @@ task automatic run_lost_reset_open(input int k, output bit same_clock);
   wait_idle();
   expect_eq($sformatf("%s: retires at the end", name), retire_log.size(), 1);
   expect_eq($sformatf("%s: starts after the reset", name), start_log.size(), 4);
-  check_records('{rec(base, DescLate | Flushed), rec(base + 1), rec(base + 2), rec(base + 3),
-                  rec(base + 4)}, name);
+  check_records('{rec(base, k == 0 ? DescLate : DescLate | Flushed), rec(base + 1), rec(base + 2),
+                  rec(base + 3), rec(base + 4)}, name);
 endtask
 
-// Datapath reset swept from the clock of that retire (k=1) to five clocks after it. A write at k=0
-// would reach the sequencer with the descriptor still queued.
+// Datapath reset swept from the clock the descriptor is taken (k=0) to five clocks after its
+// retire. Exactly one offset must put the reset in the retire clock.
 task automatic test_lost_reset_open();
   bit same_clock;
   int hits = 0;
-  for (int k = 1; k <= 6; k++) begin
+  for (int k = 0; k <= 6; k++) begin
     run_lost_reset_open(k, same_clock);
     if (same_clock) begin
       hits++;
@@ -1525,6 +1535,230 @@ task automatic test_lost_reset_open();
   end
   if (hits != 1)
     fail($sformatf("lost_reset_open: reset in the retire clock for %0d offsets", hits));
+endtask
+
+// Descriptors taken while pairing is given up and still queued at the reset that ends it, because
+// the front end holds its retire. They are retired after the flush by the given-up rule, and the
+// read of the last of them ends there. With owed set, a read whose gate rose before the reset owes
+// nothing, and one whose gate rises during the flush owes a descriptor.
+// Tags: base (a half-retired read, with half_read), base+1 to base+4 (the queued descriptors),
+// base+8 (the owed read) and base+9 (the next read).
+task automatic run_lost_reset_queued(input string name, input int base, input bit half_read,
+                                     input bit queued_last[$], input int queued_status[$],
+                                     input bit owed);
+  int n;
+  int retired = half_read ? 1 : 0;
+  exp_rec_t want[$];
+
+  hw_reset();
+  tick(2);
+  lose_pairing();
+  start_log.delete();
+
+  if (half_read) begin
+    push_desc(base, 40, 0);
+    n = 0;
+    while (retire_log.size() < 1 && n < 20) begin
+      tick();
+      n++;
+    end
+    tick(20);
+    want.push_back(rec(base, DescLate));
+  end
+
+  // Queued behind a held retire
+  retire_hold = 1;
+  foreach (queued_last[i]) push_desc(base + 1 + i, 40, queued_last[i]);
+  n = 0;
+  while (!accept_cyc.exists(base + queued_last.size()) && n < 40) begin
+    tick();
+    n++;
+  end
+  tick(2);
+  expect_eq($sformatf("%s: queued descriptors taken", name),
+            accept_cyc.exists(base + queued_last.size()), 1);
+  expect_eq($sformatf("%s: retires before the reset", name), retire_log.size(), retired);
+  if (owed) begin
+    read_gate = 1;
+    tick(5);
+  end
+
+  // The flush waits 200 clocks for its acknowledge, and the retire is released at the request
+  ack_delay = 200;
+  wr(AddrCtrl, 32'h1);
+  wait_cycles_until(10, flush_req, "flush request");
+  expect_eq($sformatf("%s: pairing restored with the request", name), pair_lost, 0);
+  retire_hold = 0;
+  if (owed) begin
+    tick(20);
+    read_gate = 0;
+    tick(5);
+    read_gate = 1;
+    tick(20);
+    read_gate = 0;
+    expect_eq($sformatf("%s: flush still requested", name), flush_req, 1);
+  end
+  wait_cycles_until(300, flush, "flush pulse");
+  ack_delay = 3;
+  expect_eq($sformatf("%s: retires during the flush", name), retire_log.size(), retired);
+  tick(20);
+  rd_expect(AddrStatus, 32'h0, 32'hC);
+
+  // Queued descriptors first, by the given-up rule
+  expect_eq($sformatf("%s: retires after the flush", name), retire_log.size(),
+            retired + queued_status.size());
+  foreach (queued_status[i]) begin
+    if (retired + i < retire_log.size())
+      expect_eq($sformatf("%s: retire of queued %0d", name, i), retire_log[retired+i],
+                (queued_status[i] << 16) | (base + 1 + i));
+    want.push_back(rec(base + 1 + i, queued_status[i]));
+  end
+  retired += queued_status.size();
+
+  // Owed descriptor, then a read that pairs
+  wr(16'h0118, {16'd256, 16'd64});
+  if (owed) begin
+    push_desc(base + 8, 40, 1);
+    tick(10);
+    expect_eq($sformatf("%s: owed descriptor retired", name), retire_log.size(), retired + 1);
+    if (retire_log.size() > retired)
+      expect_eq($sformatf("%s: owed descriptor retire", name), retire_log[retired],
+                (DescLate << 16) | (base + 8));
+    retired++;
+    want.push_back(rec(base + 8, DescLate));
+  end
+  run_read('{base + 9}, '{40});
+  wait_idle();
+  expect_eq($sformatf("%s: retires at the end", name), retire_log.size(), retired);
+  expect_eq($sformatf("%s: starts after the reset", name), start_log.size(), 1);
+  want.push_back(rec(base + 9));
+  check_records(want, name);
+endtask
+
+task automatic test_lost_reset_queued();
+  run_lost_reset_queued("rest queued", 900, 1, '{1}, '{Abandoned}, 0);
+  run_lost_reset_queued("first queued", 920, 0, '{1}, '{DescLate}, 0);
+  run_lost_reset_queued("four queued, owed", 940, 1, '{1, 0, 1, 0},
+                        '{Abandoned, DescLate, Abandoned, DescLate}, 1);
+endtask
+
+// The gate of the 256th late sector falls in clock j, and the reset write has its setup phase in
+// clock 2, both counted from the same negedge. Pairing given up in the setup clock or later is not
+// ended by that reset, so it stays given up after the flush until a second reset.
+// Tags: base (a descriptor retired while still given up) and base+1 (the read that pairs).
+task automatic run_lost_late_write(input int j, output bit same_clock);
+  int base = 960 + 2 * j;
+  string name;
+  int lost_cyc = -1;
+  int reset_cyc = -1;
+  int n;
+  bit ended;
+  exp_rec_t want[$];
+
+  same_clock = 0;
+  name = $sformatf("lost_late_write j=%0d", j);
+  hw_reset();
+  tick(2);
+  wr(16'h0118, {16'd0, 16'd64});
+  for (int r = 0; r < 255; r++) begin
+    read_gate = 1;
+    tick(24);
+    read_gate = 0;
+    tick(2);
+  end
+  expect_eq($sformatf("%s: owed descriptors at the limit", name), u_sequencer.late_q, 255);
+
+  // The last read waits for its descriptor until its gate falls
+  wr(16'h0118, {16'd4000, 16'd64});
+  read_gate = 1;
+  wait_cycles_until(10, sec_start, "last late read start");
+  tick(5);
+  expect_eq($sformatf("%s: pairing kept before the fall", name), pair_lost, 0);
+
+  // Clock in which pair_lost_o first reads high, and the clock in which the idle sequencer sees
+  // dp_reset_i, one after the setup phase
+  fork
+    begin
+      tick(2);
+      wr(AddrCtrl, 32'h1);
+    end
+    begin
+      tick(j);
+      read_gate = 0;
+    end
+    begin
+      n = 0;
+      while (n <= 40 && (lost_cyc < 0 || reset_cyc < 0)) begin
+        if (pair_lost && lost_cyc < 0) lost_cyc = int'(cyc);
+        if (dp_reset && !flush_busy) reset_cyc = int'(cyc);
+        tick();
+        n++;
+      end
+    end
+  join
+  if (lost_cyc < 0 || reset_cyc < 0) begin
+    fail($sformatf("%s: pairing never given up or reset never seen", name));
+    return;
+  end
+
+  // Given up by the setup clock when pair_lost_o was high before the reset clock
+  ended = lost_cyc < reset_cyc;
+  same_clock = lost_cyc == reset_cyc;
+  wait_cycles_until(100, flush, "flush pulse");
+  tick(10);
+  if (ended) begin
+    expect_eq($sformatf("%s: pairing restored", name), pair_lost, 0);
+    rd_expect(AddrStatus, 32'h0, 32'h8);
+  end else begin
+    expect_eq($sformatf("%s: pairing still given up", name), pair_lost, 1);
+    rd_expect(AddrStatus, 32'h8, 32'h8);
+
+    // Still retired, and no sector starts
+    start_log.delete();
+    push_desc(base, 40, 1);
+    tick(3);
+    read_gate = 1;
+    tick(40);
+    read_gate = 0;
+    expect_eq($sformatf("%s: retired while given up", name), retire_log.size(), 1);
+    if (retire_log.size() != 0)
+      expect_eq($sformatf("%s: retire", name), retire_log[0], (DescLate << 16) | base);
+    expect_eq($sformatf("%s: no start while given up", name), start_log.size(), 0);
+    want.push_back(rec(base, DescLate));
+    wait_idle();
+
+    // A second reset ends it
+    wr(AddrCtrl, 32'h1);
+    wait_cycles_until(100, flush, "second flush pulse");
+    tick(10);
+    expect_eq($sformatf("%s: pairing restored by the second reset", name), pair_lost, 0);
+    rd_expect(AddrStatus, 32'h0, 32'h8);
+  end
+
+  wr(16'h0118, {16'd256, 16'd64});
+  start_log.delete();
+  run_read('{base + 1}, '{40});
+  wait_idle();
+  expect_eq($sformatf("%s: starts at the end", name), start_log.size(), 1);
+  expect_eq($sformatf("%s: retires at the end", name), retire_log.size(), ended ? 0 : 1);
+  want.push_back(rec(base + 1));
+  check_records(want, name);
+endtask
+
+// Gate fall swept across the setup clock of the reset write. Exactly one offset must give up
+// pairing in that clock.
+task automatic test_lost_late_write();
+  bit same_clock;
+  int hits = 0;
+  for (int j = 0; j <= 5; j++) begin
+    run_lost_late_write(j, same_clock);
+    if (same_clock) begin
+      hits++;
+      $display("lost_late_write: pairing given up in the setup clock at j=%0d", j);
+    end
+  end
+  if (hits != 1)
+    fail($sformatf("lost_late_write: pairing given up in the setup clock for %0d offsets", hits));
 endtask
 
 task automatic run_one(input string name, input string only);
@@ -1560,6 +1794,8 @@ task automatic run_one(input string name, input string only);
     "kill_fall_flush": test_kill_fall_flush();
     "fall_retire_last": test_fall_retire_last();
     "lost_reset_open": test_lost_reset_open();
+    "lost_reset_queued": test_lost_reset_queued();
+    "lost_late_write": test_lost_late_write();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
@@ -1591,7 +1827,9 @@ task automatic run_all(input string only);
       "kill_flush_fall",
       "kill_fall_flush",
       "fall_retire_last",
-      "lost_reset_open"
+      "lost_reset_open",
+      "lost_reset_queued",
+      "lost_late_write"
   };
   bit found = (only == "");
   foreach (names[i]) begin
