@@ -92,6 +92,11 @@ Unit testbenches
        resets with and without an open packet and with every slot live,
        hardware reset, counters, interrupts, and a
        random run that checks one record per descriptor in order.
+       ``counter_hold`` gives each global counter a count (four of them
+       status records dropped by a full FIFO), reads each twice in a row,
+       writes other registers and sends refused partial-strobe writes to the
+       counters. Every count must hold until a write to its own address, which
+       clears that counter and no other.
        ``deadline`` checks the gate-rise flag of a read's first and chained
        sectors, a late descriptor taken in sector clock qd-3 (paired) and
        qd-2 (``DESC_LATE``, abort in qd, no start while the gate stays high,
@@ -1057,6 +1062,11 @@ each feature.
      - ``sec_first_i`` is dropped, so a gate-rise start keeps the old
        integrator
      - ``gate_rise`` of ``dv/timing/run_timing.py`` (model mismatch)
+   * - M71
+     - ``srdc_regs.sv``, the clear of ``CNT_STAT_LOST``
+     - ``&&`` becomes ``||``, so any register write, and any clock with the
+       counter's address on ``paddr_i``, clears it
+     - ``counter_hold`` of ``dv/seqregs/run.sh`` (the second read returns 0)
 
 Planned cases
 -------------

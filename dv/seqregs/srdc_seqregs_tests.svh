@@ -912,6 +912,71 @@ task automatic test_counters();
   check_records('{rec(236)}, "irq");
 endtask
 
+// Every global counter keeps its count through its own reads, refused writes to it and
+// accesses to other registers. Only a write to its own address clears it.
+task automatic test_counter_hold();
+  logic [15:0] counters[4] = '{AddrCntOvf, AddrCntOverrun, AddrCntLost, AddrCntEbLost};
+  logic [31:0] counts[4] = '{5, 3, 4, 2};
+  logic [31:0] d;
+  bit err;
+  int tags[$];
+  int lengths[$];
+  exp_rec_t want[$];
+
+  // Four records dropped by a status FIFO that nobody reads
+  out_latency = 4;
+  for (int t = 240; t < 260; t++) begin
+    tags.push_back(t);
+    lengths.push_back(20);
+  end
+  run_read(tags, lengths);
+  wait_idle();
+
+  // Increments of the other three
+  overflow_cols = 5;
+  tick();
+  overflow_cols = 0;
+  overrun = 1;
+  tick(3);
+  overrun = 0;
+  eb_lost = 1;
+  tick(2);
+  eb_lost = 0;
+  tick();
+
+  // Reads back to back
+  foreach (counters[c]) begin
+    rd_expect(counters[c], counts[c]);
+    rd_expect(counters[c], counts[c]);
+  end
+
+  // Writes elsewhere
+  wr(AddrIntStatus, 32'h1F);
+  wr(AddrIntEnable, 32'h1F);
+  wr(AddrIntEnable, 32'h0);
+  wr(AddrStatus, 32'h0001_0000);
+  rd(16'h0108, d);
+  wr(16'h0108, d);
+  wr(16'h0000, 32'h0, 1);
+  foreach (counters[c]) rd_expect(counters[c], counts[c]);
+
+  // Refused writes to the counters themselves
+  foreach (counters[c]) begin
+    apb(1, counters[c], 32'h0, 4'h7, d, err);
+    expect_eq($sformatf("partial strobe to counter 0x%04h pslverr", counters[c]), err, 1);
+  end
+  foreach (counters[c]) rd_expect(counters[c], counts[c]);
+
+  // A clear takes only its own counter
+  foreach (counters[c]) begin
+    wr(counters[c], 32'hFFFF_FFFF);
+    foreach (counters[k]) rd_expect(counters[k], (k <= c) ? 32'h0 : counts[k]);
+  end
+
+  for (int t = 240; t < 256; t++) want.push_back(rec(t));
+  check_records(want, "counter_hold");
+endtask
+
 // Random reads, late descriptors, early gate falls and datapath resets on a fixed seed.
 // Every taken descriptor must come back as exactly one record, in the order taken.
 task automatic test_random();
@@ -1786,6 +1851,7 @@ task automatic run_one(input string name, input string only);
     "dp_reset_late": test_dp_reset_late();
     "hw_reset": test_hw_reset();
     "counters": test_counters();
+    "counter_hold": test_counter_hold();
     "random": test_random();
     "deadline": test_deadline();
     "pair_lost": test_pair_lost();
@@ -1819,6 +1885,7 @@ task automatic run_all(input string only);
       "dp_reset_slots",
       "hw_reset",
       "counters",
+      "counter_hold",
       "random",
       "deadline",
       "pair_lost",
