@@ -1529,7 +1529,8 @@ Units alone
 Each unit below was synthesized and timed alone with ``make synth
 SRDC_FILELIST=<list> SRDC_TOP=<unit>``, with the port budgets of the interface
 specification and 500 ps outside each port of a unit. Every unit meets
-600 MHz at the slow corner before placement.
+600 MHz at the slow corner before placement. The sequencer's figure is of its
+RTL before the change to the datapath reset that ends given-up pairing.
 
 .. list-table::
    :header-rows: 1
@@ -1840,6 +1841,8 @@ The sequencer (``make pnr PNR_BLOCKS=srdc_seqregs.f:srdc_sequencer:route``)
 routes with every net routed and its ports timed from one of its own flops.
 Its routed netlist leaves reset with every control output known when started
 from X in Icarus (``python3 dv/gl/run_reset_x.py srdc_sequencer <netlist>``).
+These figures are of its RTL before the change to the datapath reset that
+ends given-up pairing, which has not been laid out.
 
 .. list-table::
    :header-rows: 1
@@ -2005,7 +2008,9 @@ runner stops a build whose processes together pass 6 GB.
 The table gives the results of ``make gl``. Cells are those of the synthesis
 report, macros included. Every test that ran matched the model bit for bit.
 The simulation times are those of the test alone. Most of a build's time goes
-into compiling the testbench, which takes about ten minutes on its own.
+into compiling the testbench, which takes about ten minutes on its own. The
+sequencer ran on its RTL before the change to the datapath reset that ends
+given-up pairing.
 
 .. list-table::
    :header-rows: 1
