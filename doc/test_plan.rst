@@ -243,6 +243,12 @@ cores without loading the machine past that count.
        shadow writes while busy.
    * - ``registers``
      - Reset values and access of every register.
+   * - ``counter_hold``
+     - 20 back-to-back sectors with no record read, so that four records are
+       dropped. ``CNT_STAT_LOST`` must read 4 through its own reads, writes
+       to the interrupt registers, ``STATUS`` and another counter, a refused
+       narrow write of its own and reads of its neighbours, and 0 after a
+       write of its own. The first 16 records are then read in order.
    * - ``hw_reset``, ``dp_reset``, ``dp_reset_late``
      - Each reset alone in mid-traffic, with a descriptor and an APB access
        in the first clock after it ends. Status records are read over APB.

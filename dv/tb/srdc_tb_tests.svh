@@ -942,6 +942,117 @@ task automatic test_dp_reset_overflow();
   end
 endtask
 
+// More sectors than the status FIFO holds, with no record read, so that the last ones are
+// dropped. CNT_STAT_LOST must keep its count through reads, other writes and a refused write
+// of its own, and clear only on a write of its own.
+localparam int HoldSectors = 20;
+
+task automatic expect_lost_count(string after, logic [31:0] expected);
+  logic [31:0] value;
+  apb.read_ok(RegCntStatLost, value);
+  if (value !== expected) begin
+    $error("CNT_STAT_LOST reads %0d after %s, expected %0d", value, after, expected);
+    errors++;
+  end
+endtask
+
+task automatic test_counter_hold();
+  read_plan read;
+  int lengths[$];
+  int lost = HoldSectors - StatFifoDepth;
+  logic [31:0] value;
+  bit refused;
+  checker_setup();
+  repeat (HoldSectors) lengths.push_back(1100);
+  read = new_read(ModeDual, lengths);
+  run_reads();
+
+  // Full FIFO and lost records
+  apb.read_ok(RegStatus, value);
+  if (value[StatusLevelLsb+:5] != StatFifoDepth || (value & StatusStatLost) == 0) begin
+    $error("STATUS 0x%08x after %0d sectors with no record read", value, HoldSectors);
+    errors++;
+  end
+  apb.read_ok(RegIntStatus, value);
+  if ((value & IntLost) == 0) begin
+    $error("INT_STATUS 0x%08x has no LOST after %0d lost records", value, lost);
+    errors++;
+  end
+  expect_lost_count("the read", lost);
+  expect_lost_count("a read of its own", lost);
+
+  // Interrupt registers
+  apb.write_ok(RegIntEnable, IntLost);
+  if (!irq) begin
+    $error("irq_o low with INT_STATUS.LOST set and enabled");
+    errors++;
+  end
+  expect_lost_count("an INT_ENABLE write", lost);
+  apb.write_ok(RegIntStatus, IntLost);
+  apb.read_ok(RegIntStatus, value);
+  if ((value & IntLost) != 0 || irq) begin
+    $error("INT_STATUS 0x%08x, irq_o %0b after clearing LOST", value, irq);
+    errors++;
+  end
+  expect_lost_count("clearing INT_STATUS.LOST", lost);
+  apb.write_ok(RegIntEnable, 0);
+  expect_lost_count("restoring INT_ENABLE", lost);
+  apb.write_ok(RegStatus, StatusStatLost);
+  apb.read_ok(RegStatus, value);
+  if ((value & StatusStatLost) != 0) begin
+    $error("STATUS 0x%08x after clearing STAT_LOST", value);
+    errors++;
+  end
+  expect_lost_count("clearing STATUS.STAT_LOST", lost);
+
+  // Another counter
+  apb.write_ok(RegCntOvfCols, 32'hffff_ffff);
+  apb.read_ok(RegCntOvfCols, value);
+  if (value != 0) begin
+    $error("CNT_OVF_COLS reads %0d after its clearing write", value);
+    errors++;
+  end
+  expect_lost_count("clearing CNT_OVF_COLS", lost);
+
+  // Narrow write to the counter itself
+  apb.strobe = 4'b0001;
+  apb.write(RegCntStatLost, 32'h0, refused);
+  apb.strobe = 4'b1111;
+  if (!refused) begin
+    $error("write to CNT_STAT_LOST with PSTRB 0001 not refused");
+    errors++;
+  end
+  expect_lost_count("a refused write of its own", lost);
+
+  // Neighbours, and the oldest record without a pop
+  apb.read_ok(RegCntOverrun, value);
+  apb.read_ok(RegCntEbLost, value);
+  apb.read_ok(RegStat0, value);
+  if (!value[StatValidBit] || int'(value[15:0]) != read.sectors[0].tag) begin
+    $error("STAT0 0x%08x, expected the record of tag %0d", value, read.sectors[0].tag);
+    errors++;
+  end
+  expect_lost_count("reads of its neighbours", lost);
+
+  apb.write_ok(RegCntStatLost, 32'h1234_5678);
+  expect_lost_count("a write of its own", 0);
+
+  // The first sectors keep their records
+  read_records();
+  if (packet_check.records != HoldSectors - lost) begin
+    $error("%0d status records for %0d sectors and %0d lost", packet_check.records, HoldSectors,
+           lost);
+    errors++;
+  end
+  foreach (record_tags[i]) begin
+    if (record_tags[i] != read.sectors[i].tag) begin
+      $error("record %0d has tag %0d, expected %0d", i, record_tags[i], read.sectors[i].tag);
+      errors++;
+    end
+  end
+  expect_lost_count("reading the records", 0);
+endtask
+
 // Back-to-back short sectors, each with its own bank, so that every sector waits for a bank load
 int eb_worst_fill;
 int eb_losses;
@@ -2472,6 +2583,7 @@ task automatic run_test();
     "wait_kill": test_wait_kill();
     "dp_reset_overflow": test_dp_reset_overflow();
     "empty_flood": test_empty_flood();
+    "counter_hold": test_counter_hold();
     "eq_overflow": begin
       preamble_len = MinPreambleLen;
       plant.preamble_len = preamble_len;
