@@ -360,15 +360,16 @@ Weaknesses
    * - Loop slips on the filtered plant
      - ``make slip-study`` has not been run again since the AFE filter and
        the loop changes, so the margins above are from the earlier plant.
-   * - CI on fewer cores
-     - CI aims at half an hour. ``.ci/run`` took 19 minutes on a clean
-       clone of this release on an otherwise idle 8-core machine, which
-       meets it. With the previous release's suite it took 24 minutes on an
-       8-core machine running other builds (144 CPU-minutes of user and
-       system time) and 48 minutes on five cores of an 8-core machine while
-       a layout ran on the other three. A 2-core machine would need about 75
-       minutes, so the target is missed there by 45 minutes, although the run stays within the 120 minutes that CI
-       allows. A mutant run stopped at its time limit can take make's job
+   * - CI time
+     - CI aims at half an hour. ``.ci/run`` took 40 minutes on a clean
+       clone of this release on an otherwise idle 8-core machine, so the
+       target is missed by 10 minutes, although the run stays within the
+       120 minutes that CI allows. Each mutant row builds its unit's
+       testbench again, which takes about four minutes for each of the 22
+       rows of the sequencer and register bench. Fewer cores have not been
+       tried with this suite. An earlier, smaller suite took 48 minutes on
+       five cores of an 8-core machine while a layout ran on the other
+       three. A mutant run stopped at its time limit can take make's job
        slots with it, which lowers the parallelism for the rest of the run.
    * - Macro behaviour
      - The RAM wrappers assume the ASAP7 macros hold their read data across

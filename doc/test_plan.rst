@@ -1149,7 +1149,7 @@ Results
 The figures below come from the data that the unit runners and
 ``make test-top`` (each with its coverage switch, as ``make test`` runs
 them) left, read by ``make coverage``, in the clean-clone run of ``.ci/run``, where
-``make test-top`` ran its 91 tests with eight jobs beside the other
+``make test-top`` ran its 92 tests with eight jobs beside the other
 targets.
 
 .. list-table::
@@ -1161,10 +1161,10 @@ targets.
      - Measured
    * - Line points
      - 90%
-     - 864 of 864 (100%)
+     - 865 of 865 (100%)
    * - Branch points
      - 90%
-     - 872 of 880 (99.1%)
+     - 876 of 884 (99.1%)
    * - Test-plan cover points
      - all
      - 58 of 58, one more excluded
