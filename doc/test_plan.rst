@@ -92,10 +92,10 @@ Unit testbenches
        resets with and without an open packet and with every slot live,
        hardware reset, counters, interrupts, and a
        random run that checks one record per descriptor in order.
-       ``counter_hold`` gives each global counter a count (four of them
-       status records dropped by a full FIFO), reads each twice in a row,
-       writes other registers and sends refused partial-strobe writes to the
-       counters. Every count must hold until a write to its own address, which
+       ``counter_hold`` gives each global counter a count (for
+       ``CNT_STAT_LOST``, four records dropped by a full status FIFO), reads
+       each twice in a row, writes other registers and sends refused
+       partial-strobe writes to the counters. Every count must hold until a write to its own address, which
        clears that counter and no other.
        ``deadline`` checks the gate-rise flag of a read's first and chained
        sectors, a late descriptor taken in sector clock qd-3 (paired) and
