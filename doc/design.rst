@@ -1529,8 +1529,7 @@ Units alone
 Each unit below was synthesized and timed alone with ``make synth
 SRDC_FILELIST=<list> SRDC_TOP=<unit>``, with the port budgets of the interface
 specification and 500 ps outside each port of a unit. Every unit meets
-600 MHz at the slow corner before placement. The sequencer's figure is of its
-RTL before the change to the datapath reset that ends given-up pairing.
+600 MHz at the slow corner before placement.
 
 .. list-table::
    :header-rows: 1
@@ -1573,8 +1572,8 @@ RTL before the change to the datapath reset that ends given-up pairing.
      - End-record FIFO to the bank entry pop port
    * - ``srdc_sequencer`` (``srdc_seqregs.f``)
      - 26,400
-     - 345.8 ps
-     - ``sec_end_i`` to ``swap_take_o``
+     - 358.9 ps
+     - ``read_gate_i`` to ``swap_take_o``
    * - ``srdc_regs`` (``srdc_seqregs.f``)
      - 41,700
      - 273.1 ps
@@ -1841,8 +1840,6 @@ The sequencer (``make pnr PNR_BLOCKS=srdc_seqregs.f:srdc_sequencer:route``)
 routes with every net routed and its ports timed from one of its own flops.
 Its routed netlist leaves reset with every control output known when started
 from X in Icarus (``python3 dv/gl/run_reset_x.py srdc_sequencer <netlist>``).
-These figures are of its RTL before the change to the datapath reset that
-ends given-up pairing, which has not been laid out.
 
 .. list-table::
    :header-rows: 1
@@ -1854,25 +1851,25 @@ ends given-up pairing, which has not been laid out.
      - route
      -
    * - Worst setup slack
-     - 181.6 ps
-     - 481.6 ps
+     - 162.3 ps
+     - 478.1 ps
    * - Worst hold slack
-     - 69.4 ps
-     - 5.7 ps
+     - 68.0 ps
+     - 8.1 ps
    * - Reset recovery and removal
-     - 696.1 ps and 67.4 ps
+     - 590.0 ps and 62.5 ps
      -
    * - Cells and utilization
-     - 31,889 in 3,986 um2, 44.5% of the core
+     - 31,819 in 3,974 um2, 44.6% of the core
      -
    * - Router DRC violations
      - 0
      -
    * - Power
-     - 7.5 mW
-     - 11.9 mW
+     - 7.6 mW
+     - 12.2 mW
    * - Run time and peak memory
-     - 49 minutes, 10.1 GB
+     - 83 minutes, 10.2 GB
      -
 
 An engine fits in the 13 GB that layout has on our build machine. The
@@ -2008,9 +2005,7 @@ runner stops a build whose processes together pass 6 GB.
 The table gives the results of ``make gl``. Cells are those of the synthesis
 report, macros included. Every test that ran matched the model bit for bit.
 The simulation times are those of the test alone. Most of a build's time goes
-into compiling the testbench, which takes about ten minutes on its own. The
-sequencer ran on its RTL before the change to the datapath reset that ends
-given-up pairing.
+into compiling the testbench, which takes about ten minutes on its own.
 
 .. list-table::
    :header-rows: 1
@@ -2076,11 +2071,11 @@ given-up pairing.
      - Bit-exact
      - 2 s
    * - ``srdc_sequencer``
-     - 26,440
+     - 26,398
      - Passed
      - ``smoke`` (1)
      - Bit-exact
-     - 1 s
+     - 2 s
    * - ``srdc_offset_est``
      - 33,237
      - Passed
@@ -2120,8 +2115,10 @@ given-up pairing.
 
 The twelve smaller units built and ran their three tests in 18 minutes with
 a peak of 3.8 GB. That build still had the DFG optimizer and compiled its C++
-in two large files. The sequencer with timing recovery took 13 minutes and
-2.8 GB, the FIR 13 minutes and 2.8 GB, and the engine 21 minutes and 5.2 GB.
+in two large files. Timing recovery with the sequencer took 13 minutes and
+2.8 GB, the sequencer in a build of its own (``make gl
+GL_UNITS=srdc_sequencer``) 21 minutes and 3.8 GB, the FIR 13 minutes and
+2.8 GB, and the engine 21 minutes and 5.2 GB.
 Verilator itself holds most of a peak, about 5.1 GB for the engine. With the
 DFG optimizer in, the engine's build passed 6 GB and was stopped, with and
 without inlining.

@@ -52,10 +52,7 @@ Features not built or incomplete
        and the front end have not been laid out, because the engine's run
        took the time there was. The reassembly and the output FIFO were
        routed before the new port timing, the ingress, the estimator and
-       the sequencer after it. The sequencer's change to the datapath reset
-       that ends given-up pairing came after its layout, synthesis and
-       gate-level runs, and it has not been laid out, synthesized or run at
-       gate level since. Every unit's synthesized netlist
+       the sequencer after it. Every unit's synthesized netlist
        leaves reset with its control outputs known when started from X in
        Icarus, and passes its top-level test bit-exact with the model with
        its netlist in place of its RTL inside the RTL top (``make gl``).
@@ -144,15 +141,15 @@ Targets missed or not measured
        minutes on 8 cores). That run predates this release's structural
        bounds in the detector, the counted extent of a missed sector, the
        front end's queue of empty packets, the estimator's decode of mode 3,
-       the sector counters' drop of reports to a slot that is not live and
-       the sequencer's end of a read at a gate fall or reset, and the
-       whole design has not been synthesized with them. The units that
-       these changes touch were synthesized alone with them: the front
+       the sector counters' drop of reports to a slot that is not live,
+       the sequencer's end of a read at a gate fall or reset and its end of
+       given-up pairing at a datapath reset, and the whole design has not
+       been synthesized with them. The units that these changes touch were
+       synthesized alone with them: the front
        end meets 600 MHz with +88.8 ps (98,117 cells, against +190.8 ps and
        95,154 cells without the queue), the equalizer with +199.4 ps (its
        worst path ends at the record claim to the detector), the sequencer
-       with +345.8 ps (before its change to the datapath reset that ends
-       given-up pairing) and the SOVA with +525.8 ps (``make synth`` with
+       with +358.9 ps and the SOVA with +525.8 ps (``make synth`` with
        ``SRDC_FILELIST`` and ``SRDC_TOP`` set). The equalizer control taken
        alone misses by 126.6 ps, on paths from its input port ``end_i`` to
        its output ``keep_ptr_o`` that spend the 500 ps budgets of a unit's
