@@ -2115,10 +2115,10 @@ into compiling the testbench, which takes about ten minutes on its own.
 
 The twelve smaller units built and ran their three tests in 18 minutes with
 a peak of 3.8 GB. That build still had the DFG optimizer and compiled its C++
-in two large files. Timing recovery with the sequencer took 13 minutes and
-2.8 GB, the sequencer in a build of its own (``make gl
-GL_UNITS=srdc_sequencer``) 21 minutes and 3.8 GB, the FIR 13 minutes and
-2.8 GB, and the engine 21 minutes and 5.2 GB.
+in two large files. Timing recovery took 13 minutes and 2.8 GB in a build
+that it shared with an earlier sequencer netlist, the sequencer 21 minutes
+and 3.8 GB in a build of its own (``make gl GL_UNITS=srdc_sequencer``), the
+FIR 13 minutes and 2.8 GB, and the engine 21 minutes and 5.2 GB.
 Verilator itself holds most of a peak, about 5.1 GB for the engine. With the
 DFG optimizer in, the engine's build passed 6 GB and was stopped, with and
 without inlining.
