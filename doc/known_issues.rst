@@ -358,9 +358,9 @@ Weaknesses
      - ``make slip-study`` has not been run again since the AFE filter and
        the loop changes, so the margins above are from the earlier plant.
    * - CI time
-     - CI aims at half an hour. ``.ci/run`` took 40 minutes on a clean
+     - CI aims at half an hour. ``.ci/run`` took 44 minutes on a clean
        clone of this release on an otherwise idle 8-core machine, so the
-       target is missed by 10 minutes, although the run stays within the
+       target is missed by 14 minutes, although the run stays within the
        120 minutes that CI allows. Each mutant row builds its unit's
        testbench again, which takes about four minutes for each of the 22
        rows of the sequencer and register bench. Fewer cores have not been

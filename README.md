@@ -141,7 +141,7 @@ row, timing is before placement, at the slow ASAP7 corner with ideal wires.
 | Formal proofs | every proof passes | 36 of 36 runs as expected (each proof passes, each control fails), the detector's record-FIFO bound without an overflow assumption and the equivalence proofs of the nine proved mutants included | `make formal` |
 | Clock | 600 MHz | before placement the whole design met it with +37.7 ps worst slack (ACS loop) and the decision-to-candidate stage with +83.4 ps, on the RTL before this release's structural bounds, counted extent, queue of empty packets in the front end, mode-3 decode in the estimator, dropped reports in the sector counters, the sequencer's end of a read at a gate fall or reset and its end of given-up pairing at a datapath reset, none of which have been synthesized as a whole; alone with them the front end meets it by +88.8 ps, the equalizer by +199.4 ps, the sequencer by +358.9 ps and the SOVA by +525.8 ps; after placement the engine misses it (see Layout) | `make synth` (whole design, 119 minutes on 8 cores; units with `SRDC_TOP` and `SRDC_FILELIST` set) |
 | Size | | whole design 1,243,354 cells and 194,020 um2 with its RAM macros, each engine about 186,000 cells, the FIR 139,000, timing recovery 82,300 | `make synth`, `make gl` |
-| CI time | aimed at half an hour | missed: 40 minutes on a clean clone of this release with an empty HOME on an otherwise idle 8-core machine, within the 120 minutes that CI allows; fewer cores not tried with this suite | `.ci/run` |
+| CI time | aimed at half an hour | missed: 44 minutes on a clean clone of this release with an empty HOME on an otherwise idle 8-core machine, within the 120 minutes that CI allows; fewer cores not tried with this suite | `.ci/run` |
 
 ## Layout
 
