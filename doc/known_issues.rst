@@ -145,9 +145,9 @@ Targets missed or not measured
        the sequencer's end of a read at a gate fall or reset and its end of
        given-up pairing at a datapath reset, and the whole design has not
        been synthesized with them. The units that these changes touch were
-       synthesized alone with them: the front
-       end meets 600 MHz with +88.8 ps (98,117 cells, against +190.8 ps and
-       95,154 cells without the queue), the equalizer with +199.4 ps (its
+       synthesized alone with them: the front end meets 600 MHz with
+       +88.8 ps (98,117 cells, against +190.8 ps and 95,154 cells without
+       the queue), the equalizer with +199.4 ps (its
        worst path ends at the record claim to the detector), the sequencer
        with +358.9 ps and the SOVA with +525.8 ps (``make synth`` with
        ``SRDC_FILELIST`` and ``SRDC_TOP`` set). The equalizer control taken

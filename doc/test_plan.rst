@@ -95,8 +95,8 @@ Unit testbenches
        ``counter_hold`` gives each global counter a count (for
        ``CNT_STAT_LOST``, four records dropped by a full status FIFO), reads
        each twice in a row, writes other registers and sends refused
-       partial-strobe writes to the counters. Every count must hold until a write to its own address, which
-       clears that counter and no other.
+       partial-strobe writes to the counters. Every count must hold until a
+       write to its own address, which clears that counter and no other.
        ``deadline`` checks the gate-rise flag of a read's first and chained
        sectors, a late descriptor taken in sector clock qd-3 (paired) and
        qd-2 (``DESC_LATE``, abort in qd, no start while the gate stays high,
