@@ -311,6 +311,16 @@ ingress loop moves on clean data. The asperity's decaying baseline is then
 not followed by the loop, and the asperity tests measure relock with that
 tail in the data.
 
+While an erasure freezes the timing loop, the NCO runs at the loop's
+average frequency instead of its integrator. The average is one more
+33-bit register next to the integrator. Each clock adds a 256th of the
+difference between the integrator plus the proportional term and the
+average, which is two adders after the integrator's select, about as deep
+as the integrator's own update. It loads the integrator in every
+acquisition clock and at a run's first error, and it holds in a frozen
+clock, whose step then takes it in place of the integrator and the
+proportional term.
+
 The loop integrator is not cleared between the sectors of a read. The
 preamble left after a sector starts is too short to learn a 0.1% frequency
 offset behind the 12-clock loop delay, and in conventional mode the detector

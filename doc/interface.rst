@@ -1839,14 +1839,21 @@ not frozen, and ``E' = 0`` otherwise, the loop at clock ``q`` is
    c    = 1 in conventional mode, 0 otherwise
    kp   = max(0, acq_kp_shift - c) if acq else max(0, min(15, trk_kp_shift + g) - w)
    ki   = acq_ki_shift if acq else max(0, min(15, trk_ki_shift + 2 * g) - 2 * w)
-   T(q) = clamp(nco_step + floor(I / 256) + floor(E' * 2^14 / 2^kp),
-                2^22, 2^24 - 1)
+   P    = floor(E' * 2^14 / 2^kp)
+   T(q) = clamp(nco_step + floor(F / 256), 2^22, 2^24 - 1)   if coasting
+          clamp(nco_step + floor(I / 256) + P, 2^22, 2^24 - 1) otherwise
    I    = I if hold else clamp(I + floor(E' * 2^16 / 2^ki), -2^29, 2^29 - 1)
+   F    = I                                 if acq or t = 0
+          F                                 if coasting
+          F + floor((I + 256 * P - F) / 2^8) otherwise
 
-``I`` is the integrator (LSB = ``2^-30`` samples). ``T(q)`` uses ``I`` before
-the update of clock ``q``, except in the first 12 clocks of the run
-(``q - qv < 12``), before the first error arrives, where
-``T(q) = clamp(nco_step, 2^22, 2^24 - 1)``. Acquisition lasts ``acq_len`` clocks
+``I`` is the integrator (LSB = ``2^-30`` samples). ``F`` is the loop's
+average frequency in the same unit, and the loop is coasting when
+``t >= 1``, ``acq`` is false and clock ``q - 12`` is frozen. ``T(q)`` and
+the update of ``F`` use ``I`` and ``F`` before the updates of clock ``q``.
+In the first 12 clocks of the run (``q - qv < 12``), before the first error
+arrives, ``T(q) = clamp(nco_step, 2^22, 2^24 - 1)`` and neither ``I`` nor
+``F`` changes. Acquisition lasts ``acq_len`` clocks
 of errors from the run start, and then the tracking gains take over. They
 narrow in two gears, at 8 and 32 times ``acq_len``, each of which halves the
 proportional gain and quarters the integral gain, so the damping stays the
@@ -1867,6 +1874,18 @@ wrong sign in the second half of acquisition, and the loop never pulled in
 again. The lower clamp of ``T`` bounds the phase correction in every clock,
 so no clock needs a fifth instant, also in SRTR mode at 1.15 G columns per
 second, where the headroom is only 0.17 of a sample per clock.
+
+A frozen clock gives the loop no error, and the NCO then runs on at a
+frequency that it cannot check. The integrator alone is a poor choice
+there. While the loop pulls in a phase error, the proportional term carries
+part of the frequency and the integrator is off by the same amount. In a
+read's first sector, where the integrator still learns the offset from zero,
+it can be 0.07% off where an asperity falls. A 256-sample asperity freezes
+about 80 clocks, so the instants would drift by a quarter of a sample, and
+the loop can then slip. ``F`` averages the integrator
+plus the proportional term over about 256 clocks, which is the frequency at
+which the instants actually moved. It follows ``I`` through acquisition,
+because the pull-in of the preamble would bias it.
 
 The detector gain on the 2T preamble is about ten times its gain on random
 data, so the acquisition shifts are chosen for the preamble and the

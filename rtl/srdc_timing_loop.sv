@@ -7,8 +7,9 @@
 // and the step is clamped to at least one sample so no
 // clock needs a fifth instant. The error of clock m sets the step of clock
 // m + 12. The integrator carries over to the next sector of a read once the
-// run has reached its first narrow gear. A loop slip is counted when the
-// loop's phase moves too far from the slow trend of its own integrator.
+// run has reached its first narrow gear. A clock whose error is frozen by an
+// erasure runs the NCO at the loop's average frequency. A loop slip is counted
+// when the loop's phase moves too far from the slow trend of its own integrator.
 module srdc_timing_loop
   import srdc_pkg::*;
   import srdc_fe_pkg::*;
@@ -256,6 +257,7 @@ module srdc_timing_loop
   logic signed [  SumW-1:0] prop_q;
   logic signed [IntegW+1:0] integ_step_q;
   logic first_loop_q, slip_count_q, slip_acq_q, carried_q, carried, carry_learned_q;
+  logic freq_follow_q, freq_hold_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -291,17 +293,47 @@ module srdc_timing_loop
     integ_step_q <= integ_step;
   end
 
+  // The average frequency follows the integrator through acquisition and holds in a frozen clock
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      freq_follow_q <= 1'b1;
+      freq_hold_q   <= 1'b0;
+    end else if (flush_i) begin
+      freq_follow_q <= 1'b1;
+      freq_hold_q   <= 1'b0;
+    end else begin
+      freq_follow_q <= acquiring_q || first_q;
+      freq_hold_q   <= live_q && frozen_q && !acquiring_q && !first_q;
+    end
+  end
+
   // Integrator and step. A run takes over the integrator as it was when the run started at the
   // input, before the last errors of the previous run, which are still in flight then, are
   // integrated with the new sector's mode and gains.
   logic signed [IntegW-1:0] integ_q, integ_use, carry_q, start_q, integ0_q;
   logic settle_step_q, settled_q;
   logic signed [IntegW+1:0] integ_sum;
-  logic signed [SumW-1:0] step_sum, step_sum_q;
+  logic signed [SumW-1:0] step_sum, step_sum_q, step_excess;
+
+  // Average frequency in the integrator's units. It averages the integrator plus the proportional
+  // term, so it lies within their sum's range, and its step part fits the step sum.
+  localparam int unsigned FreqW = SumW + 8;
+  localparam int unsigned FreqShift = 8;
+  logic signed [FreqW-1:0] freq_q, freq_next;
+  logic signed [FreqW:0] freq_diff;
 
   assign integ_use = first_loop_q ? start_q : integ_q;
   assign integ_sum = (IntegW + 2)'(integ_use) + integ_step_q;
-  assign step_sum  = SumW'({1'b0, cfg_i.nco_step}) + SumW'(integ_use >>> 8) + prop_q;
+  assign step_excess = freq_hold_q ? SumW'(freq_q >>> 8) : SumW'(integ_use >>> 8) + prop_q;
+  assign step_sum = SumW'({1'b0, cfg_i.nco_step}) + step_excess;
+
+  assign freq_diff = (FreqW + 1)'(integ_use) + ((FreqW + 1)'(prop_q) <<< 8) - (FreqW + 1)'(freq_q);
+  assign freq_next = freq_follow_q ? FreqW'(integ_use) :
+                     freq_hold_q ? freq_q : freq_q + FreqW'(freq_diff >>> FreqShift);
+
+  always_ff @(posedge clk_i) begin
+    freq_q <= freq_next;
+  end
 
   // A run passes its own integrator on only once it has reached the first narrow gear. A shorter
   // run has not settled its frequency estimate yet and passes on the integrator it started from.

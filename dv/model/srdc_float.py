@@ -560,6 +560,7 @@ def float_frontend(afe, cfg, mode, length, fixed=()):
     frozen_at = {}
     phase = 0 if exact_loop else 0.0
     integ = 0 if exact_loop else 0.0
+    freq = integ
     ks = None
     last = None
     win_lo = cfg["sync_win_start"]
@@ -571,7 +572,8 @@ def float_frontend(afe, cfg, mode, length, fixed=()):
 
         # Loop filter
         late = q - model.LOOP_DELAY
-        err = errors[late] if late >= 0 and not frozen_at[late] else 0
+        frozen = late >= 0 and frozen_at[late]
+        err = errors[late] if late >= 0 and not frozen else 0
         acq = late < cfg["acq_len"]
         hold = late < cfg["acq_len"]
         gear = 0 if late < 8 * cfg["acq_len"] else 1 if late < 32 * cfg["acq_len"] else 2
@@ -579,14 +581,30 @@ def float_frontend(afe, cfg, mode, length, fixed=()):
         conv = int(mode == MODE_CONV)
         kp = max(0, cfg["acq_kp_shift"] - conv) if acq else max(0, min(15, cfg["trk_kp_shift"] + gear) - wide)
         ki = cfg["acq_ki_shift"] if acq else max(0, min(15, cfg["trk_ki_shift"] + 2 * gear) - 2 * wide)
+        follow = late >= 0 and (acq or late == 0)
+        coast = late >= 0 and frozen and not follow
         if exact_loop:
-            step = cfg["nco_step"] + (integ >> 8) + ((err << 14) >> kp)
+            prop = (err << 14) >> kp
+            step = cfg["nco_step"] + (integ >> 8) + prop
+            if follow:
+                freq = integ
+            elif coast:
+                step = cfg["nco_step"] + (freq >> 8)
+            elif late >= 0:
+                freq += (integ + (prop << 8) - freq) >> model.FREQ_SHIFT
             step = min(model.PHASE_WRAP - 1, max(model.PHASE_ONE, step))
             if not hold:
                 integ = min(model.INTEG_MAX, max(-model.INTEG_MAX - 1, integ + ((err << 16) >> ki)))
             step_samples = step / model.PHASE_ONE
         else:
-            step_samples = cfg["nco_step"] / model.PHASE_ONE + integ + err * 2.0 ** (-8 - kp)
+            prop = err * 2.0 ** (-8 - kp)
+            step_samples = cfg["nco_step"] / model.PHASE_ONE + integ + prop
+            if follow:
+                freq = integ
+            elif coast:
+                step_samples = cfg["nco_step"] / model.PHASE_ONE + freq
+            elif late >= 0:
+                freq += (integ + prop - freq) * 2.0**-model.FREQ_SHIFT
             step_samples = min(4.0, max(1.0, step_samples))
             if not hold:
                 integ += err * 2.0 ** (-14 - ki)

@@ -501,6 +501,8 @@ PHASE_ONE = 1 << 22
 PHASE_WRAP = 1 << 24
 INTEG_MAX = (1 << 29) - 1
 TREND_SHIFT = 10
+# Average frequency of the loop that a frozen clock runs at, over about 256 clocks
+FREQ_SHIFT = 8
 SLIP_UNIT = 13
 SLIP_LEAK_MAX = 15
 ABORT_GAP = 16
@@ -833,6 +835,7 @@ def frontend_sector(afe, cfg, mode, length, qv=0, qa=None, integ0=0, carried=Fal
     excess = {}
     phase = 0
     integ = integ0
+    freq = integ0
     learned = {}
     errors = {}
     frozen_t = {}
@@ -867,9 +870,10 @@ def frontend_sector(afe, cfg, mode, length, qv=0, qa=None, integ0=0, carried=Fal
         slip["trend"], slip["diff"] = slip["trend"] + (slip["diff"] >> TREND_SHIFT), integ - slip["trend"]
 
     def loop_filter(q):
-        nonlocal integ
+        nonlocal integ, freq
         late = q - LOOP_DELAY
-        err = errors[late] if late >= qv and not frozen_t[late] else 0
+        frozen = late >= qv and frozen_t[late]
+        err = errors[late] if late >= qv and not frozen else 0
         since = late - qv
         acq = since < cfg["acq_len"]
         # A run that starts a read holds its integrator through all of acquisition
@@ -884,6 +888,13 @@ def frontend_sector(afe, cfg, mode, length, qv=0, qa=None, integ0=0, carried=Fal
         prop = (err << 14) >> kp
         step = cfg["nco_step"] + ((integ >> 8) if late >= qv else 0) + prop
         if late >= qv:
+            # A frozen tracking clock runs the NCO at the average frequency of the loop
+            if acq or since == 0:
+                freq = integ
+            elif frozen:
+                step = cfg["nco_step"] + (freq >> 8)
+            else:
+                freq += (integ + (prop << 8) - freq) >> FREQ_SHIFT
             slip_update(late, prop)
         if not hold:
             integ = min(INTEG_MAX, max(-INTEG_MAX - 1, integ + ((err << 16) >> ki)))

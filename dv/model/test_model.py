@@ -670,6 +670,41 @@ def test_tracking_gears_narrow_the_loop(fresh, mode):
             integ += (out["errors"][since] << 16) >> ki
 
 
+def test_frozen_clock_runs_at_the_average_frequency():
+    # Clipped samples from clock 40 to 59 freeze the loop. Those clocks run the NCO at the average
+    # of the integrator plus the proportional term, which follows the integrator through
+    # acquisition.
+    rng = np.random.default_rng(16)
+    x0 = rng.integers(-60, 61, 4 * 130)
+    x0[4 * 40 : 4 * 60 : 3] = 127
+    cfg = quiet_cfg(acq_len=2, acq_kp_shift=8, acq_ki_shift=6, trk_kp_shift=9, trk_ki_shift=8, nco_step=0x4CCCCD, preamble_len=0, sync_win_start=64, sync_win_len=16)
+    out = model.frontend_sector(afe_from_samples(x0), cfg, 2, 400, fresh=False)
+    assert sum(out["frozen"][since] for since in range(38, 62)) >= 20
+    integ = 0
+    freq = 0
+    coasted = 0
+    for q in sorted(out["steps"]):
+        since = q - model.LOOP_DELAY
+        if since < 0:
+            continue
+        kp, ki = (8, 6) if since < 2 else (9, 8) if since < 16 else (10, 10) if since < 64 else (11, 12)
+        frozen = out["frozen"][since]
+        err = 0 if frozen else out["errors"][since]
+        prop = (err << 14) >> kp
+        if since < 2:
+            freq = integ
+            assert out["steps"][q] == loop_step(cfg, out, q, integ, kp)
+        elif frozen:
+            coasted += 1
+            assert out["steps"][q] == cfg["nco_step"] + (freq >> 8)
+        else:
+            assert out["steps"][q] == loop_step(cfg, out, q, integ, kp)
+            freq += (integ + (prop << 8) - freq) >> 8
+        if since >= 1:
+            integ += (err << 16) >> ki
+    assert coasted >= 20 and freq != integ
+
+
 def test_dual_detector_takes_a_quarter_of_the_other_reader():
     # Reader 0 alone would slice 10 as +1, but 4 * 10 - 60 < 0 makes it -1
     y = [[10, -30], [60, 50]]

@@ -84,6 +84,7 @@ module srdc_loop_miter
       assume (u_gold.integ_step_q == u_gate.integ_step_q && u_gold.start_q == u_gate.start_q);
       assume (u_gold.diff_q == u_gate.diff_q && u_gold.trend_q == u_gate.trend_q);
       assume (u_gold.dev_q == u_gate.dev_q && u_gold.excess_q == u_gate.excess_q);
+      assume (u_gold.freq_q == u_gate.freq_q);
     end
   end
 
@@ -107,9 +108,10 @@ module srdc_loop_miter
   end
 
   // Registers the mutant may move, each until the phase named. run_clk_q differs up to the clock
-  // after the run start, the gain and gear flags up to the run start, slip_acq_q one clock longer,
-  // and excess_q and armed_q until the run's first loop clock has overwritten them.
-  logic same_count, same_gains, same_slip_acq, same_excess, same_armed, same_rest;
+  // after the run start, the gain and gear flags up to the run start, slip_acq_q and the average
+  // frequency's load flag one clock longer, and excess_q, armed_q and the average frequency until
+  // the run's first loop clock has overwritten them.
+  logic same_count, same_gains, same_slip_acq, same_excess, same_armed, same_freq, same_rest;
 
   assign same_count = u_gold.run_clk_q == u_gate.run_clk_q;
   assign same_gains =
@@ -119,6 +121,7 @@ module srdc_loop_miter
   assign same_slip_acq = u_gold.slip_acq_q == u_gate.slip_acq_q;
   assign same_excess = u_gold.excess_q == u_gate.excess_q;
   assign same_armed = u_gold.armed_q == u_gate.armed_q;
+  assign same_freq = u_gold.freq_q == u_gate.freq_q;
 
   // Every other register
   assign same_rest =
@@ -137,7 +140,7 @@ module srdc_loop_miter
       u_gold.prop_q == u_gate.prop_q &&
       u_gold.integ_step_q == u_gate.integ_step_q && u_gold.start_q == u_gate.start_q &&
       u_gold.diff_q == u_gate.diff_q && u_gold.trend_q == u_gate.trend_q &&
-      u_gold.dev_q == u_gate.dev_q;
+      u_gold.dev_q == u_gate.dev_q && u_gold.freq_hold_q == u_gate.freq_hold_q;
 
   // No run has been live and the run count is still clear, up to the run start and one clock after
   logic idle;
@@ -157,6 +160,10 @@ module srdc_loop_miter
       count_equal : assert (same_count || phase_q < 2'd2);
       gains_equal : assert (same_gains || phase_q == 2'd0);
       slip_acq_equal : assert (same_slip_acq || phase_q < 2'd2);
+      freq_follow_equal : assert (u_gold.freq_follow_q == u_gate.freq_follow_q || phase_q < 2'd2);
+      freq_equal : assert (same_freq || phase_q < 2'd3);
+      freq_hold_late : assert (phase_q == 2'd3 || !u_gold.freq_hold_q);
+      freq_load_first : assert (phase_q != 2'd2 || u_gold.freq_follow_q);
       excess_equal : assert (same_excess || phase_q < 2'd3);
       armed_equal : assert (same_armed || phase_q < 2'd3);
 `endif

@@ -30,8 +30,9 @@ register port.
   AFE's anti-aliasing filter, sync-mark search at every sample position of
   a clock. A run that starts a read tracks one gear wider while it learns
   the frequency offset, the frequency carries over between the sectors of a
-  read, a missed sector ends on its own NCO's count of recovered samples,
-  and loop slips are counted from the loop's excess phase.
+  read, an erasure lets the NCO coast at the loop's average frequency, a
+  missed sector ends on its own NCO's count of recovered samples, and loop
+  slips are counted from the loop's excess phase.
 - 2D equalizer, 12 taps per lane and output track with 10-bit coefficients
   from a 16-entry bank table. Every segment is equalized with one bank,
   warm-up and tail included.
