@@ -1646,19 +1646,23 @@ count as one run, and we call its last column ``e``. From column ``e + 1``
 the data columns are cut into blocks of 64, and the errors of a block are
 counted on the detected tracks over its columns that are not erased.
 
-The clean error level comes from the floating-point model's whole chain
-(ADC samples through the float front end, equalizer and detector) on the
-same plant, SNR and frequency offset, without the asperity. From its
-64-column blocks we take the mean ``m`` and the variance ``v`` of the errors
-per block, and the block bound ``Q = floor(m + 6 * sqrt(v))``, which a clean
-block rarely exceeds even though dozens of blocks are checked after every
-asperity. The relock column ``r`` is the first block start from ``e + 1`` on
-from which both of these hold up to the sector end:
+The reference is a decode of the same samples without the asperity, with
+the clean error level of the bit-exact chain (the model of this
+specification, which the RTL matches) on the same plant, SNR, frequency
+offset and registers. From the 64-column blocks of clean sectors we take
+the mean ``m`` and the variance ``v`` of the errors per block, and the block
+bound ``Q = floor(m + 6 * sqrt(v))``, which a clean block rarely exceeds even
+though dozens of blocks are checked after every asperity. Sectors that lose
+lock (a 1,024-column stretch with more than a quarter of its bits wrong) are
+left out of ``m`` and ``v``. The relock column ``r`` is the first block start
+from ``e + 1`` on from which both of these hold up to the sector end:
 
-- every complete block has at most ``Q`` errors, or has ``Q`` or more in a
-  decode of the same samples without the asperity;
+- every complete block has at most ``Q`` errors, or has ``Q`` or more in the
+  decode without the asperity;
 - the ``n`` complete blocks together have at most
-  ``n * m + 3.09 * sqrt(n * v)`` errors (the run bound).
+  ``n * m' + 3.09 * sqrt(n * v)`` errors (the run bound), where ``m'`` is the
+  larger of ``m`` and the mean of the same ``n`` blocks in the decode
+  without the asperity.
 
 The loops have relocked when ``r <= e + 513``. The run bound is a 99.9%
 one-sided normal bound that uses the measured variance, so the bursts of
@@ -1666,53 +1670,23 @@ error events are allowed for. It is the check that a small leftover phase
 error fails, because such an error raises every block a little. Over the 60
 or more blocks that follow an asperity in a 6,144-column sector it allows
 about 20 to 30% above the clean level, while a bound on single blocks alone
-would let a block rate of ``Q / m`` pass. We take the float model rather than
-the blocks of the same sector before the asperity, because its thousands of
-blocks give a tighter estimate than the 25 or so of one sector. For example,
-a dual-reader run at 18 dB that ends at column 1,812 is followed by blocks
-from column 1,813, and the loops have relocked if the blocks from column
-2,325 on meet both bounds.
+would let a block rate of ``Q / m`` pass. A sector whose phase wanders on
+its own, or that has lost lock, sits above ``m`` without the asperity as
+well, and ``m'`` keeps those errors from being counted against the relock.
+We take the level of the bit-exact chain rather than of the float model,
+because the fixed-point loss puts every fixed-point sector above the float
+level, with or without an asperity. For example, a dual-reader run that
+ends at column 1,812 is followed by blocks from column 1,813, and the loops
+have relocked if the blocks from column 2,325 on meet both bounds.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Mode
-     - SNR
-     - Frequency offset
-     - ``m``
-     - ``v``
-     - ``Q``
-   * - Dual-reader
-     - 30 dB
-     - 0
-     - 1.246
-     - 1.456
-     - 8
-   * - Conventional
-     - 18 dB
-     - 0.1%
-     - 3.373
-     - 3.933
-     - 15
-   * - SRTR
-     - 18 dB
-     - 0.1%
-     - 10.777
-     - 32.365
-     - 44
-   * - Dual-reader
-     - 18 dB
-     - 0.1%
-     - 2.408
-     - 3.108
-     - 12
-
-The figures were measured with ``python3 dv/model/srdc_float.py --clean
---columns 16384``, with ``--snr 30 --freq 0 --modes 2 --sectors 12`` for the
-first row and ``--snr 18 --freq 0.001 --sectors 8`` for the others. Errors
-are counted over columns that are not erased, as at the output. At 18 dB
-the float model itself loses lock in two of the eight conventional sectors,
-which are left out.
+``python3 dv/model/relock_study.py --levels`` measures ``m``, ``v`` and
+``Q`` on 12 reads of two 6,144-column sectors per point and writes them to
+``dv/tb/srdc_tb_relock_levels.svh``. It covers every mode at 28 to 32 dB and
+frequency offsets of 0 and +-0.1% with the registers at their reset values,
+and the points of the directed tests with the ingress loops held (every
+mode at 18 dB and +0.1%, dual-reader at 30 dB without offset). For
+example, a dual-reader read at 30 dB without offset has ``m`` = 0.646,
+``v`` = 0.961 and ``Q`` = 6.
 
 NCO
 ~~~

@@ -295,6 +295,20 @@ cores without loading the machine past that count.
        after the sync mark. Relock is checked against the block and run
        bounds of the specification's rule and the relock column of each
        sector is printed.
+   * - ``asperity_sweep``
+     - One draw per seed, at 28 to 32 dB and 0 or +-0.1% frequency offset
+       set by the seed, with the registers at reset but for the rate, the
+       sync window and ``FE_ACQ``. Four reads (dual-reader, dual-reader,
+       SRTR, conventional) of two 6,144-column sectors, each gate rising 80 to
+       87 samples into its preamble, with a 256-sample asperity on both
+       readers in every sector (columns 1,200 to 2,700 in the first sector,
+       960 to 1,020 in the second). The same reads are then played again
+       from the samples without the asperities, and every asperity is judged
+       by the specification's relock rule against that decode, with the
+       levels of ``srdc_tb_relock_levels.svh``. A replayed first sector must
+       give the same columns up to the erased run. A replay that has lost
+       lock is reported and counted. Seeds 1 to 4 run in ``make test``,
+       seeds 5 to 128 (1,024 asperities in all) in ``make test-long``.
    * - ``lock_hold``
      - One 32,768-column sector per entry in the mode given by the entry, at
        +0.1% or -0.1% frequency offset, with its bit errors against the
@@ -953,8 +967,9 @@ yices in 26 s. Its control puts the same fault on the set of
 outputs at step 6 (11 s).
 
 M54 resets ``run_clk_q`` of ``srdc_timing_loop`` to all ones. Until the
-next run start this only moves the gain and gear flags, ``drop_q`` and,
-through them, the slip excess and the armed flag, while the error is zero
+next run start this only moves the gain and gear flags, ``drop_q``, the
+average frequency's load flag and, through them, the slip excess, the armed
+flag and the average frequency, while the error is zero
 because no run is live. The run start clears the run index, and the run's
 first loop clock overwrites the excess and the armed flag. The miter
 (``dv/mutants/equiv/loop_miter.sv``) runs the original and the mutated loop
@@ -965,8 +980,9 @@ the loop through registers that a reset and a flush clear, and a mark with
 ``run`` but without ``run_start`` needs a run start before it. Counting the
 clocks since the first run start, the miter checks that the outputs and
 every other register match, and that each moved register matches again by
-its own clock (``run_clk_q`` two clocks after the start, ``excess_q`` and
-``armed_q`` three). It closes by 1-induction with smtbmc yices. Its control
+its own clock (``run_clk_q`` and ``freq_follow_q`` two clocks after the
+start, ``excess_q``, ``armed_q`` and ``freq_q`` three), and that no clock
+before the third coasts. It closes by 1-induction with smtbmc yices. Its control
 drops the run assumption and fails on the outputs at step 5.
 
 M56, M60 and M62 set a register that is read in few places, so their proofs
@@ -1068,6 +1084,16 @@ each feature.
      - ``sec_first_i`` is dropped, so a gate-rise start keeps the old
        integrator
      - ``gate_rise`` of ``dv/timing/run_timing.py`` (model mismatch)
+   * - M72
+     - ``srdc_timing_loop.sv``, ``freq_hold_q``
+     - stuck at 0, so a frozen clock runs at the integrator and the
+       proportional term again
+     - ``asperity_r0`` of ``dv/timing/run_timing.py`` (model mismatch)
+   * - M73
+     - ``srdc_timing_loop.sv``, ``freq_follow_q``
+     - acquisition is dropped, so the average frequency starts at a run's
+       first error and then averages the pull-in
+     - ``asperity_r0`` of ``dv/timing/run_timing.py`` (model mismatch)
    * - M71
      - ``srdc_regs.sv``, the clear of ``CNT_STAT_LOST``
      - ``&&`` becomes ``||``, so any register write, and any clock with the

@@ -84,6 +84,39 @@ known("asperity_relock_all 25", (
     "The model matches, and the two later sectors relock right after their erased runs"),
     "check", r"srdc_tb_top\.measure_relock: tag 256: no relock within 512 columns of a 64-sample asperity")
 
+# Asperity sweep. Each long seed below has one asperity that misses the relock rule, or a sector
+# that cannot be judged because it misses its sync mark with and without the asperity.
+sweep_miss = (
+    "one asperity of the draw misses the relock rule: in a read's first sector the loop's phase "
+    "still wanders while the integrator learns the offset, and the freeze and the asperity's "
+    "decaying baseline either push it past half a bit or leave a phase error that takes longer than "
+    "512 columns to pull in. Every output matches the model")
+sweep_unjudged = (
+    "a sector misses its sync mark with and without its asperity (a dual-reader first sector that "
+    "starts near the unstable point of the detector, or an SRTR second sector after a first sector "
+    "that lost lock without an asperity), so its asperity cannot be judged. The model matches")
+SWEEP_MISS = (r"srdc_tb_top\.judge_sweep: tag {tag}: no relock within 512 columns of the asperity "
+              r"at column {column}")
+SWEEP_UNJUDGED = (r"srdc_tb_top\.judge_sweep: tag {tag}: 0 of 6144 columns captured and 0 in its replay \(tag {replay}\), "
+                  r"so the asperity at column {column} cannot be judged")
+known("asperity_sweep 18", sweep_miss, "check", SWEEP_MISS.format(tag=261, column=992))
+known("asperity_sweep 25", sweep_miss, "check", SWEEP_MISS.format(tag=261, column=978))
+known("asperity_sweep 38", sweep_unjudged, "check",
+      SWEEP_UNJUDGED.format(tag=256, replay=264, column=1467))
+known("asperity_sweep 43", sweep_miss, "check", SWEEP_MISS.format(tag=263, column=1004))
+known("asperity_sweep 46", sweep_miss, "check", SWEEP_MISS.format(tag=259, column=1011))
+known("asperity_sweep 55", sweep_miss, "check", SWEEP_MISS.format(tag=258, column=1339))
+known("asperity_sweep 72", sweep_miss, "check", SWEEP_MISS.format(tag=256, column=1237))
+known("asperity_sweep 89", sweep_miss, "check", SWEEP_MISS.format(tag=262, column=1206))
+known("asperity_sweep 98", sweep_miss, "check", SWEEP_MISS.format(tag=262, column=2026))
+known("asperity_sweep 109", sweep_miss, "check", SWEEP_MISS.format(tag=258, column=1465))
+known("asperity_sweep 110", sweep_unjudged, "check",
+      SWEEP_UNJUDGED.format(tag=261, replay=269, column=968))
+known("asperity_sweep 114", sweep_miss, "check", SWEEP_MISS.format(tag=263, column=996))
+known("asperity_sweep 122", sweep_miss, "check", SWEEP_MISS.format(tag=262, column=1498))
+known("asperity_sweep 123", sweep_miss, "check", SWEEP_MISS.format(tag=262, column=1397))
+known("asperity_sweep 124", sweep_miss, "check", SWEEP_MISS.format(tag=258, column=1914))
+
 known("lock_hold 56", (
     "the sector (dual-reader, 30 dB, -0.1%) misses its sync mark with four mismatches, two over the "
     "tolerance, so none of its columns are captured. The loop starts near the unstable point half a "
@@ -148,7 +181,8 @@ COVERAGE_FILES = ["dv/tb/srdc_tb_cover.sv"]
 SRTR_ESTIMATOR_TESTS = {"offset_switch_srtr", "offset_directed_srtr", "offset_track_srtr"}
 
 # Tests whose sectors run in more than one mode, so the bank holds one entry per mode
-MIXED_TESTS = {"throughput", "lms", "mode_change", "lock_hold", "asperity_relock_all", "short_reset"}
+MIXED_TESTS = {"throughput", "lms", "mode_change", "lock_hold", "asperity_relock_all", "short_reset",
+               "asperity_sweep"}
 
 # Tests whose estimator checks follow the elastic-buffer cut of each OVERRUN sector, after as many
 # columns as its packet holds

@@ -140,6 +140,7 @@ package srdc_tb_pkg;
     sector_plan sectors[$];
     int gap_cols = 400;
     int tail_cols = 200;  // gate stays high this far past the last sector
+    real start_lag = -1.0;  // gate rise in ADC samples into the first preamble, or -1 for the plant's
     int rise_clock = -1;
     int fall_clock = -1;
   endclass
@@ -271,6 +272,9 @@ package srdc_tb_pkg;
     byte afe_r0[$][4];
     byte afe_r1[$][4];
     bit gate[$];
+    // Same media and noise without the asperities
+    byte clean_r0[$][4];
+    byte clean_r1[$][4];
 
     function new(longint unsigned seed);
       rand_media = new(seed);
@@ -396,6 +400,8 @@ package srdc_tb_pkg;
       bit  gate_now = 0;
       afe_r0.delete();
       afe_r1.delete();
+      clean_r0.delete();
+      clean_r1.delete();
       gate.delete();
       foreach (reads[r]) begin
         reads[r].rise_clock = -1;
@@ -410,6 +416,8 @@ package srdc_tb_pkg;
         real clock_pos;
         byte r0[4];
         byte r1[4];
+        byte clean0[4];
+        byte clean1[4];
         int clock = sample / 4;
         if (jump_col >= 0 && pos >= real'(jump_col)) begin
           pos += jump_cols;
@@ -433,13 +441,17 @@ package srdc_tb_pkg;
           endcase
           value0 = readback(pos, y0) + sigma * rand_noise.gauss();
           value1 = readback(pos, y1) + sigma * rand_noise.gauss();
-          r0[k]  = in_asperity(sample, 0, baseline) ? 8'sd127 : quantize(value0 + baseline);
-          r1[k]  = in_asperity(sample, 1, baseline) ? 8'sd127 : quantize(value1 + baseline);
+          r0[k] = in_asperity(sample, 0, baseline) ? 8'sd127 : quantize(value0 + baseline);
+          r1[k] = in_asperity(sample, 1, baseline) ? 8'sd127 : quantize(value1 + baseline);
+          clean0[k] = quantize(value0);
+          clean1[k] = quantize(value1);
           sample ++;
           pos += col_rate[col] * (1.0 + freq_offset) / AdcRate;
         end
         afe_r0.push_back(r0);
         afe_r1.push_back(r1);
+        clean_r0.push_back(clean0);
+        clean_r1.push_back(clean1);
 
         // Column clocks of the sector being read
         while (read_index < reads.size()) begin
@@ -466,7 +478,8 @@ package srdc_tb_pkg;
         foreach (reads[r]) begin
           sector_plan last = reads[r].sectors[$];
           sector_plan first = reads[r].sectors[0];
-          real rise_pos = real'(first.first_col) + start_lag * first.rate * (1.0 + freq_offset) / AdcRate;
+          real lag = (reads[r].start_lag >= 0.0) ? reads[r].start_lag : start_lag;
+          real rise_pos = real'(first.first_col) + lag * first.rate * (1.0 + freq_offset) / AdcRate;
           real fall_pos = real'(last.data_col + last.length + reads[r].tail_cols / 2);
           foreach (reads[r].sectors[s]) begin
             sector_plan sec = reads[r].sectors[s];

@@ -8,6 +8,8 @@ int refused_writes;
 logic [31:0] fe_loop_setting = FeLoopValue;
 // Leaves FE_SYNC_WIN at its reset value instead of the window around the testbench's mark
 bit reset_sync_window;
+// Leaves FE_LOOP at its reset value, with the baseline and gain loops running
+bit reset_fe_loop;
 localparam int ShadowWaitLimit = 20000;
 
 // ADC samples per recovered sample, LSB 2^-22
@@ -29,7 +31,7 @@ task automatic setup_registers();
   logic [31:0] fe_loop = fe_loop_setting;
   int det_lms = 1;
   void'($value$plusargs("fe_loop=%h", fe_loop));
-  apb.write_ok(RegFeLoop, fe_loop);
+  if (!reset_fe_loop) apb.write_ok(RegFeLoop, fe_loop);
   apb.write_ok(RegFeNco, nco_step(first));
   apb.write_ok(RegFeAcq, {16'(preamble_len), 16'(AcqLen)});
   apb.write_ok(RegFeSync, {16'hffff, SyncPattern});

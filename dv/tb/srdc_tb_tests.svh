@@ -354,21 +354,12 @@ function automatic int block_errors(sector_plan sector, int first, int size = Re
   return count;
 endfunction
 
-// Clean error statistics of 64-column blocks from the float model on the same plant, by mode:
+// Clean error statistics of 64-column blocks from the bit-exact chain on the same plant, by mode:
 // mean and variance of the errors per block, and the block bound
 real relock_mean[3];
 real relock_variance[3];
 int relock_bound[3];
-
-// Dual-reader at 30 dB without frequency offset
-localparam real RelockMean30 = 1.246;
-localparam real RelockVariance30 = 1.456;
-localparam int RelockBound30 = 8;
-
-// Every mode at 18 dB with 0.1% frequency offset
-localparam real RelockMean18[3] = '{3.373, 10.777, 2.408};
-localparam real RelockVariance18[3] = '{3.933, 32.365, 3.108};
-localparam int RelockBound18[3] = '{15, 44, 12};
+`include "srdc_tb_relock_levels.svh"
 
 // One-sided normal quantile of the run bound (99.9%)
 localparam real RunQuantile = 3.09;
@@ -376,6 +367,18 @@ localparam real RunQuantile = 3.09;
 function automatic real run_bound(sector_plan sector, int blocks);
   return real'(blocks) * relock_mean[sector.mode] +
       RunQuantile * $sqrt(real'(blocks) * relock_variance[sector.mode]);
+endfunction
+
+// Erased run around columns first to last, where a gap of fewer than RelockGap clean columns
+// does not end the run
+function automatic void erased_run(sector_plan sector, int first, int last, output int run_first,
+                                   output int run_last);
+  run_first = first;
+  run_last  = last;
+  for (int c = first - 1; c >= 0 && c >= run_first - RelockGap; c--)
+  if (column_erased(sector, c)) run_first = c;
+  for (int c = last + 1; c < sector.length && c <= run_last + RelockGap; c++)
+  if (column_erased(sector, c)) run_last = c;
 endfunction
 
 // Relock distance after one asperity. Blocks of 64 columns start at the first column after the
@@ -400,13 +403,7 @@ function automatic void measure_relock(sector_plan sector, asperity_t asperity, 
     return;
   end
 
-  // Erased run around the asperity, bridging short gaps
-  erased_first = first;
-  erased_last  = last;
-  for (int c = first - 1; c >= 0 && c >= erased_first - RelockGap; c--)
-  if (column_erased(sector, c)) erased_first = c;
-  for (int c = last + 1; c < sector.length && c <= erased_last + RelockGap; c++)
-  if (column_erased(sector, c)) erased_last = c;
+  erased_run(sector, first, last, erased_first, erased_last);
 
   for (int b = 0; b + RelockBlock <= sector.length; b += RelockBlock) begin
     int count = block_errors(sector, b);
@@ -445,9 +442,9 @@ task automatic test_asperity_relock();
   int              fd;
   checker_setup();
   packet_check.bit_error_limit_ppm[ModeDual] = AsperityErrorLimit;
-  relock_mean[ModeDual] = RelockMean30;
-  relock_variance[ModeDual] = RelockVariance30;
-  relock_bound[ModeDual] = RelockBound30;
+  relock_mean[ModeDual] = RelockHeldMean30;
+  relock_variance[ModeDual] = RelockHeldVariance30;
+  relock_bound[ModeDual] = RelockHeldBound30;
   read = new_read(ModeDual, '{4000, 4000, 4000, 4000});
   plant.write_media(reads);
   plant.sample_media(reads);
@@ -474,9 +471,9 @@ task automatic test_asperity_relock_all();
   void'($value$plusargs("mode=%d", mode));
   packet_check.check_bits = 0;
   if (freq_ppm == 0) plant.freq_offset = 0.001;
-  relock_mean = RelockMean18;
-  relock_variance = RelockVariance18;
-  relock_bound = RelockBound18;
+  relock_mean = RelockHeldMean18;
+  relock_variance = RelockHeldVariance18;
+  relock_bound = RelockHeldBound18;
   read = new_read(mode, '{6144, 6144, 6144});
   plant.write_media(reads);
   plant.sample_media(reads);
@@ -2135,14 +2132,18 @@ localparam int AliasStepColumn = 1500;
 localparam real AliasStepNm = 2.2;
 localparam int AliasCopyMargin = 40;
 
-// Plays the samples and gate of one read again at the gate rise of another
-function automatic void copy_read(read_plan source, read_plan target);
-  sector_plan from = source.sectors[0];
-  sector_plan to = target.sectors[0];
+// Plays the samples and gate of one read again at the gate rise of another, whose sectors take
+// over the bits and clocks of the source's. The samples can be those without the asperities.
+function automatic void copy_read(read_plan source, read_plan target,
+                                  bit without_asperities = 0);
   int shift = target.rise_clock - source.rise_clock;
   int first = source.rise_clock - AliasCopyMargin;
   int last = source.fall_clock + AliasCopyMargin;
-  if (first + shift <= last || last + shift >= plant.gate.size() ||
+  bit same_sectors = source.sectors.size() == target.sectors.size();
+  if (same_sectors)
+    foreach (source.sectors[s])
+    same_sectors &= source.sectors[s].length == target.sectors[s].length;
+  if (!same_sectors || first + shift <= last || last + shift >= plant.gate.size() ||
       target.fall_clock - target.rise_clock > source.fall_clock - source.rise_clock +
       AliasCopyMargin) begin
     $error("read at clock %0d does not fit a copy of the read at clock %0d", target.rise_clock,
@@ -2152,17 +2153,21 @@ function automatic void copy_read(read_plan source, read_plan target);
   end
   for (int c = first; c < last; c++) begin
     for (int k = 0; k < 4; k++) begin
-      plant.afe_r0[c+shift][k] = plant.afe_r0[c][k];
-      plant.afe_r1[c+shift][k] = plant.afe_r1[c][k];
+      plant.afe_r0[c+shift][k] = without_asperities ? plant.clean_r0[c][k] : plant.afe_r0[c][k];
+      plant.afe_r1[c+shift][k] = without_asperities ? plant.clean_r1[c][k] : plant.afe_r1[c][k];
     end
     plant.gate[c+shift] = plant.gate[c];
   end
   target.fall_clock = source.fall_clock + shift;
-  to.bits = from.bits;
-  to.col_clock.delete();
-  foreach (from.col_clock[c]) to.col_clock.push_back(from.col_clock[c] + shift);
-  to.start_clock = from.start_clock + shift;
-  to.end_clock = from.end_clock + shift;
+  foreach (source.sectors[s]) begin
+    sector_plan from = source.sectors[s];
+    sector_plan to = target.sectors[s];
+    to.bits = from.bits;
+    to.col_clock.delete();
+    foreach (from.col_clock[c]) to.col_clock.push_back(from.col_clock[c] + shift);
+    to.start_clock = from.start_clock + shift;
+    to.end_clock = from.end_clock + shift;
+  end
 endfunction
 
 function automatic bit same_columns(int first_tag, int second_tag);
@@ -2223,6 +2228,228 @@ task automatic test_mode3_offset();
            record_words[alias_tag][2][20], windows, AliasLength / 256);
     errors++;
   end
+endtask
+
+// Asperity sweep. A seed sets the plant's SNR and frequency offset and plays four reads of two
+// sectors with an asperity in every sector. We then play the same reads again from the samples
+// without the asperities, so every block after an asperity can be held against the same block
+// decoded without it.
+
+localparam int SweepSnrFirst = 28;
+localparam int SweepSnrCount = 5;
+localparam real SweepOffset[3] = '{0.0, 0.001, -0.001};
+localparam int SweepModes[4] = '{ModeDual, ModeDual, ModeSrtr, ModeConv};
+localparam int SweepLength = 6144;
+localparam int SweepAsperity = 256;
+localparam real SweepLagFirst = 80.0;
+localparam real SweepLagSpan = 7.0;
+localparam int SweepColumnFirst[2] = '{1200, 960};
+localparam int SweepColumnLast[2] = '{2700, 1020};
+
+// The output of a column can depend on samples this far on: the traceback of its 64-step block
+// starts 128 steps past the block start, cut at the end of the segment stream, and the equalizer
+// reads 6 columns ahead.
+localparam int SegmentColumns = 1024;
+localparam int SegmentOverlap = 64;
+localparam int TraceBlock = 64;
+localparam int TraceSpan = 128;
+localparam int EqualizerLead = 6;
+
+function automatic int decode_reach(sector_plan sector, int column);
+  int segment = column / SegmentColumns;
+  int stream_first = (segment == 0) ? 0 : SegmentColumns * segment - SegmentOverlap;
+  int stream_end = SegmentColumns * (segment + 1) + SegmentOverlap;
+  int block_start = (column - stream_first) / TraceBlock * TraceBlock;
+  int traced = stream_first + block_start + TraceSpan;
+  if (stream_end > sector.length) stream_end = sector.length;
+  if (traced > stream_end) traced = stream_end;
+  return traced - 1 + EqualizerLead;
+endfunction
+
+// Outcomes of one asperity
+localparam int SweepRelocked = 0;
+localparam int SweepNoRelock = 1;
+
+// A 1024-column stretch with more than a quarter of its bits wrong has lost lock, as in the float
+// model's clean statistics
+localparam int LockStretch = 1024;
+localparam real LockLostShare = 0.25;
+
+function automatic bit lost_lock(sector_plan sector);
+  for (int b = 0; b + LockStretch <= sector.length; b += LockStretch)
+  if (real'(block_errors(sector, b, LockStretch)) > LockLostShare * LockStretch * tracks_of(sector))
+    return 1;
+  return 0;
+endfunction
+
+function automatic int judge_sweep(sector_plan sector, sector_plan replay, asperity_t asperity,
+                                   int column, int position, string level, int fd,
+                                   output bit replay_lost);
+  int first;
+  int last;
+  int run_first;
+  int run_last;
+  int starts[$];
+  int counts[$];
+  int replay_counts[$];
+  int relock = -1;
+  int total = 0;
+  int replay_total = 0;
+  int blocks = 0;
+  int differ = 0;
+  int compared = 0;
+  bit all_inside = 1;
+  string place = "first";
+  string relock_text = "no relock column";
+  string replay_text = "in lock";
+  if (captured[sector.tag].size() != sector.length ||
+      captured[replay.tag].size() != replay.length) begin
+    $error("tag %0d: %0d of %0d columns captured and %0d in its replay (tag %0d), so the asperity at column %0d cannot be judged",
+           sector.tag, captured[sector.tag].size(), sector.length, captured[replay.tag].size(),
+           replay.tag, column);
+    errors++;
+    return SweepNoRelock;
+  end
+  check_covered(sector, asperity, first, last);
+  if (first < 0) return SweepNoRelock;
+  erased_run(sector, first, last, run_first, run_last);
+
+  // Block errors of both decodes
+  for (int b = 0; b + RelockBlock <= sector.length; b += RelockBlock)
+  $fwrite(fd, "tag %0d replay %0d mode %0d column %0d errors %0d replay %0d\n", sector.tag,
+          replay.tag, sector.mode, b, block_errors(sector, b), block_errors(replay, b));
+  for (int b = run_last + 1; b + RelockBlock <= sector.length; b += RelockBlock) begin
+    starts.push_back(b);
+    counts.push_back(block_errors(sector, b));
+    replay_counts.push_back(block_errors(replay, b));
+  end
+
+  // Scan back from the sector end. A block over the bound still counts as inside when the same
+  // block of the replay is at the bound or over it, and the run bound takes the replay's mean
+  // where that is above the clean level.
+  for (int i = starts.size() - 1; i >= 0; i--) begin
+    real mean;
+    total += counts[i];
+    replay_total += replay_counts[i];
+    blocks++;
+    all_inside &= counts[i] <= relock_bound[sector.mode] ||
+        replay_counts[i] >= relock_bound[sector.mode];
+    mean = relock_mean[sector.mode];
+    if (real'(replay_total) > mean * real'(blocks)) mean = real'(replay_total) / real'(blocks);
+    if (all_inside && real'(total) <= real'(blocks) * mean +
+        RunQuantile * $sqrt(real'(blocks) * relock_variance[sector.mode]))
+      relock = starts[i];
+  end
+  replay_lost = lost_lock(replay);
+
+  // Copy check. The first sector of a read starts fresh in both plays, so every column whose
+  // decode ends before the erased run must match. The second takes over the integrator of the
+  // first, which the asperity has moved.
+  for (int c = 0; c < run_first && decode_reach(sector, c) < run_first; c++) begin
+    compared++;
+    differ += captured[sector.tag][c] != captured[replay.tag][c];
+  end
+  if (position == 0 && (differ != 0 || compared == 0)) begin
+    $error("tag %0d: %0d of the %0d columns ahead of the asperity differ in the replay (tag %0d)",
+           sector.tag, differ, compared, replay.tag);
+    errors++;
+  end
+
+  if (position != 0) place = "second";
+  if (relock >= 0)
+    relock_text = $sformatf("relocks at column %0d, %0d after the run", relock,
+                            relock - run_last - 1);
+  if (replay_lost) replay_text = "lost lock without the asperity";
+  $display(
+      "asperity_sweep: tag %0d mode %0d %s sector, %s, asperity at column %0d, columns %0d to %0d erased, %s, replay tag %0d %s (%0d and %0d errors in %0d blocks), %0d of %0d columns ahead differ",
+      sector.tag, sector.mode, place, level, column, run_first, run_last, relock_text, replay.tag,
+      replay_text, total, replay_total, blocks, differ, compared);
+  if (relock < 0 || relock - run_last - 1 > RelockColumns) begin
+    $error("tag %0d: no relock within %0d columns of the asperity at column %0d", sector.tag,
+           RelockColumns, column);
+    errors++;
+    return SweepNoRelock;
+  end
+  return SweepRelocked;
+endfunction
+
+task automatic test_asperity_sweep();
+  random_source draws = new(longint'(seed) * 977 + 64'h5eed);
+  int snr_index = seed % SweepSnrCount;
+  int offset_index = (seed / SweepSnrCount) % 3;
+  read_plan hit_reads[$];
+  read_plan replays[$];
+  asperity_t placed[$];
+  int columns[$];
+  int outcomes[2];
+  int lost = 0;
+  string offset_name = "0";
+  string level;
+  int fd;
+
+  // Registers at reset but for the rate, the sync window and FE_ACQ
+  packet_check.check_bits = 0;
+  reset_fe_loop = 1;
+  default_snr = real'(SweepSnrFirst + snr_index);
+  plant.snr_db = default_snr;
+  plant.freq_offset = SweepOffset[offset_index];
+  for (int m = 0; m < 3; m++) begin
+    relock_mean[m] = RelockLevelMean[m][snr_index][offset_index];
+    relock_variance[m] = RelockLevelVariance[m][snr_index][offset_index];
+    relock_bound[m] = RelockLevelBound[m][snr_index][offset_index];
+  end
+  if (offset_index == 1) offset_name = "+0.1%";
+  if (offset_index == 2) offset_name = "-0.1%";
+  level = $sformatf("%0d dB, offset %s", SweepSnrFirst + snr_index, offset_name);
+
+  // Reads with asperities, then their replays
+  foreach (SweepModes[r]) begin
+    read_plan read = new_read(SweepModes[r], '{SweepLength, SweepLength});
+    read.start_lag = SweepLagFirst + SweepLagSpan * draws.uniform();
+    hit_reads.push_back(read);
+  end
+  foreach (SweepModes[r]) replays.push_back(new_read(SweepModes[r], '{SweepLength, SweepLength}));
+  plant.write_media(reads);
+  plant.sample_media(reads);
+  foreach (hit_reads[r])
+  foreach (hit_reads[r].sectors[s]) begin
+    int column = SweepColumnFirst[s] +
+        int'(draws.below(SweepColumnLast[s] - SweepColumnFirst[s] + 1));
+    columns.push_back(column);
+    placed.push_back(place_asperity(hit_reads[r].sectors[s], column, SweepAsperity, 2'b11));
+  end
+  foreach (reads[r]) foreach (reads[r].sectors[s]) captured[reads[r].sectors[s].tag] = {};
+
+  fork
+    capture_columns();
+  join_none
+  play_reads();
+  foreach (hit_reads[r]) copy_read(hit_reads[r], replays[r], 1);
+  write_plan();
+  fork
+    follow_rates();
+  join_none
+  drain();
+
+  fd = $fopen({out_dir, "/relock.txt"}, "w");
+  if (fd == 0) begin
+    $error("cannot write %s/relock.txt", out_dir);
+    errors++;
+    return;
+  end
+  outcomes = '{0, 0};
+  foreach (hit_reads[r])
+  foreach (hit_reads[r].sectors[s]) begin
+    int index = 2 * r + s;
+    bit replay_lost;
+    int outcome = judge_sweep(hit_reads[r].sectors[s], replays[r].sectors[s], placed[index],
+                              columns[index], s, level, fd, replay_lost);
+    outcomes[outcome]++;
+    lost += int'(replay_lost);
+  end
+  $fclose(fd);
+  $display("asperity_sweep: seed %0d, %s, %0d asperities, %0d relocked, %0d without relock, %0d replays out of lock",
+           seed, level, placed.size(), outcomes[SweepRelocked], outcomes[SweepNoRelock], lost);
 endtask
 
 // Power-up from random flop contents with the reset low over one to three clock edges (set by
@@ -2611,6 +2838,7 @@ task automatic run_test();
     "obuf_hold": test_obuf_hold();
     "abort_before_run": test_abort_before_run();
     "mode3_offset": test_mode3_offset();
+    "asperity_sweep": test_asperity_sweep();
     "short_reset": test_short_reset();
     "dp_reset_cut": test_dp_reset_cut();
     "late_last_fall": test_late_last_fall();
