@@ -308,8 +308,9 @@ headroom.
 
 The testbench writes ``bl_shift`` 0 as well as ``gain_shift`` 0, so neither
 ingress loop moves on clean data. The asperity's decaying baseline is then
-not followed by the loop, and the asperity tests measure relock with that
-tail in the data.
+not followed by the loop, and the directed asperity tests measure relock
+with that tail in the data. The asperity sweep leaves ``FE_LOOP`` at its
+reset value, so both loops follow the tail there.
 
 While an erasure freezes the timing loop, the NCO runs at the loop's
 average frequency instead of its integrator. The average is one more
@@ -458,9 +459,10 @@ there is one clock old, which matters only for the last errors of the
 previous run after the next run has started at the input, and the loop
 drops that work at the run start. Synthesized alone
 (``make synth SRDC_FILELIST=srdc_frontend.f SRDC_TOP=srdc_frontend``), the
-front end is about 98,100 cells and 12,440 um2, and it meets 600 MHz at the
-slow corner before placement with 88.8 ps to spare, from the ``flush_i``
-port into the gain shifts. In an earlier synthesis of the same loop, between
+front end is about 98,500 cells and 12,500 um2, and it meets 600 MHz at the
+slow corner before placement with 35.6 ps to spare, from ``first_loop_q``
+through the integrator's select and the update of the average frequency into
+``freq_q``. In an earlier synthesis of the same loop, between
 registers the term sums kept 148.9 ps,
 the error clock into ``integ_step_q`` and ``prop_q`` more than 1 ns, and the
 integrator 398.1 ps. Before the sums moved ahead of their register the error
@@ -1553,9 +1555,9 @@ specification and 500 ps outside each port of a unit. Every unit meets
      - 17.4 ps
      - ACS step-0 flag to the decisions and path metrics
    * - ``srdc_frontend`` (``srdc_frontend.f``)
-     - 98,100
-     - 88.8 ps
-     - ``flush_i`` to the timing loop's gain shifts
+     - 98,500
+     - 35.6 ps
+     - Timing loop's first-clock flag to the average frequency
    * - ``srdc_eq_fir`` (``srdc_eq2d.f``)
      - 138,900
      - 18.3 ps
@@ -1686,7 +1688,7 @@ The reassembly, output FIFO and SOVA runs were made before the ports were
 timed from a flop and have not been repeated, and their run time and peak
 memory were not recorded. The registers (40,900 cells after
 synthesis), the LMS (about 43,000), the FIR (138,900) and the front end
-(98,100) have not been laid out.
+(98,500) have not been laid out.
 
 The ingress (``make pnr PNR_BLOCKS=srdc_frontend.f:srdc_ingress:route``)
 goes through the whole flow with every net routed, its AFE input timed from
@@ -2003,11 +2005,13 @@ share builds. The twelve smaller units go into one build, the sequencer and
 timing recovery into a second, and the FIR and the engine build alone. A test
 in a shared build runs with every netlist of the build in place, so a pass
 holds for each of them, but a failure would have to be narrowed down with
-``make gl GL_UNITS=<unit>``. Smoke seed 1 exercises every unit except two.
+``make gl GL_UNITS=<unit>``. Smoke seed 1 exercises every unit except three.
 The LMS adapts only in ``lms``, so it runs seed 25 of that test. The sector
 counters are only read out by tests that pop status records, so they run
 ``slip`` seed 27, under the RTL sequencer because the sequencer's netlist
-holds its own copy of them. The C++ of a
+holds its own copy of them. Timing recovery's average frequency acts only in
+clocks that an erasure freezes after acquisition, so it runs
+``asperity_relock_all`` seed 27. The C++ of a
 gate-level build is compiled after Verilator has exited, at ``-O1`` and
 without Verilator's DFG optimizer (``run_tests.py --split-build``), and the
 runner stops a build whose processes together pass 6 GB.
@@ -2105,9 +2109,9 @@ into compiling the testbench, which takes about ten minutes on its own.
      - Bit-exact
      - 7 s
    * - ``srdc_timing``
-     - 82,924
+     - 83,510
      - Passed
-     - ``smoke`` (1)
+     - ``asperity_relock_all`` (27)
      - Bit-exact
      - 3 s
    * - ``srdc_eq_fir``
@@ -2125,9 +2129,10 @@ into compiling the testbench, which takes about ten minutes on its own.
 
 The twelve smaller units built and ran their three tests in 18 minutes with
 a peak of 3.8 GB. That build still had the DFG optimizer and compiled its C++
-in two large files. Timing recovery took 13 minutes and 2.8 GB in a build
-that it shared with an earlier sequencer netlist, the sequencer 21 minutes
-and 3.8 GB in a build of its own (``make gl GL_UNITS=srdc_sequencer``), the
+in two large files. Timing recovery took 21 minutes and 4.0 GB in a build
+of its own (``make gl GL_UNITS=srdc_timing``, after 5 minutes of
+synthesis), the sequencer 21 minutes and 3.8 GB in a build of its own
+(``make gl GL_UNITS=srdc_sequencer``), the
 FIR 13 minutes and 2.8 GB, and the engine 21 minutes and 5.2 GB.
 Verilator itself holds most of a peak, about 5.1 GB for the engine. With the
 DFG optimizer in, the engine's build passed 6 GB and was stopped, with and

@@ -93,22 +93,54 @@ Targets missed or not measured
        of the decisions (``offset_study.py --span both``, see the design
        notes). The RTL has not been run on that bank.
    * - Timing lock, first sector of a read
-     - Met in the model: 48 of 48 fresh 32,768-column sectors over the
-       three modes and both signs of a 0.1% offset hold lock (``python3
+     - Missed. 48 of 48 fresh 32,768-column sectors over the three modes
+       and both signs of a 0.1% offset hold lock in the model (``python3
        dv/model/lock_study.py --modes 0 2 1 --seeds 1 2 3 4 5 6 7 8``), and
        every ``lock_hold`` entry but seed 56 passes (``make test-top``).
        Seed 56 is a dual-reader sector at 30 dB that misses its sync mark,
-       see the failing tests below.
+       see the failing tests below. Over more sectors the first sector of a
+       read does slip. In the asperity sweep's decodes without the asperity
+       (``asperity_sweep`` seeds 1 to 128, ``make test-long``, 28 to 32 dB,
+       registers at reset), 20 of 1,024 sectors lose lock: 12 of 128
+       conventional first sectors, 3 conventional second sectors, 4 of 128
+       SRTR first sectors and 1 of 256 dual-reader first sectors. Seed 38
+       also misses a dual-reader first sector's sync mark with and without
+       its asperity. The lock study run over 96 conventional 6,144-column
+       sectors at +0.1% and 30 dB loses 3 (``python3
+       dv/model/lock_study.py --modes 0 --offsets 0.001 --length 6144`` with
+       ``--seeds`` 1 to 96). The conventional and SRTR slips come while the
+       integrator learns the offset from zero on data, while the phase
+       wanders close to half a bit in the wide gear. A tracking integral
+       shift one larger in those modes was tried. It broke ``lock_hold``
+       seeds 31 and 38 and ``lms`` seeds 25 and 29, so it is not in this
+       release.
    * - Asperity relock within 512 columns
-     - Met in SRTR mode (0 columns after the erased run in every case of
-       ``asperity_relock_all``, 18 dB, 0.1% offset) and in dual-reader mode
-       (0 to 64 columns, 0 after a 256-sample asperity at column 0), and in
-       conventional mode in seeds 26 and 27 (0 columns). In seed 25 the
-       conventional first sector of the read passes half a bit near column
+     - Missed. ``asperity_sweep`` seeds 1 to 128 (``make test-long``) put
+       1,024 asperities of 256 samples into dual-reader, SRTR and
+       conventional reads at 28 to 32 dB and 0 or +-0.1% offset. 13 of them
+       miss the relock rule, in seeds 18, 25, 43, 46, 55, 72, 89, 98, 109,
+       114, 122, 123 and 124, and in seeds 38 and 110 a sector misses its
+       sync mark with and without its asperity, so 2 more cannot be judged.
+       Three never relock (a conventional and a dual-reader first sector
+       and an SRTR second sector), the others relock 576 to 2,176 columns
+       after their erased runs. Most are first sectors, whose loop phase
+       still wanders while the integrator learns the offset, so that the
+       freeze and the asperity's decaying baseline push it past half a bit
+       or leave a phase error that takes longer than 512 columns to pull
+       in. The NCO's average frequency in frozen clocks halved the sectors
+       that never relock (6 before) and fixed four misses, among them
+       seed 4, but three seeds that passed before now miss (25, 43 and 98),
+       so the count went from 14 to 13. In the model on other draws of the
+       same plant, 8 of 1,024 miss against 10 without the average frequency
+       (``python3 dv/model/relock_study.py``). The directed tests meet the
+       target: SRTR 0 columns after the erased run and dual-reader 0 to 64
+       at 18 dB and 0.1% offset, dual-reader 128 to 384 at 30 dB without
+       offset, and conventional 0 in seeds 26 and 27. In ``asperity_relock_all``
+       seed 25 the conventional first sector passes half a bit near column
        1,150, before its asperity at column 1,596, so relock cannot be
-       judged there. The testbench makes no decode without the asperity, so
-       it holds every block to ``Q`` without the rule's exception for blocks
-       that reach ``Q`` in that decode. It can fail a sector that the rule
+       judged there. The directed tests make no decode without the
+       asperity, so they hold every block to ``Q`` and ``m`` without the
+       rule's use of that decode. They can fail a sector that the rule
        passes, never the other way.
    * - Fixed-point loss on the whole chain
      - Missed. ``make fxloss`` runs the dual-reader chain from ADC samples at
@@ -142,12 +174,13 @@ Targets missed or not measured
        bounds in the detector, the counted extent of a missed sector, the
        front end's queue of empty packets, the estimator's decode of mode 3,
        the sector counters' drop of reports to a slot that is not live,
-       the sequencer's end of a read at a gate fall or reset and its end of
-       given-up pairing at a datapath reset, and the whole design has not
-       been synthesized with them. The units that these changes touch were
+       the sequencer's end of a read at a gate fall or reset, its end of
+       given-up pairing at a datapath reset and the timing loop's average
+       frequency in frozen clocks, and the whole design has not been
+       synthesized with them. The units that these changes touch were
        synthesized alone with them: the front end meets 600 MHz with
-       +88.8 ps (98,117 cells, against +190.8 ps and 95,154 cells without
-       the queue), the equalizer with +199.4 ps (its
+       +35.6 ps (98,545 cells, worst path into the average frequency), the
+       equalizer with +199.4 ps (its
        worst path ends at the record claim to the detector), the sequencer
        with +358.9 ps and the SOVA with +525.8 ps (``make synth`` with
        ``SRDC_FILELIST`` and ``SRDC_TOP`` set). The equalizer control taken
@@ -213,6 +246,9 @@ it. Every one matches the model.
        from random initial flop contents as from zero.
    * - ``asperity_relock_all`` seed 25 (``make test-top``)
      - Conventional lock before the asperity, see above.
+   * - ``asperity_sweep`` seeds 18, 25, 38, 43, 46, 55, 72, 89, 98, 109,
+       110, 114, 122, 123 and 124 (``make test-long``)
+     - Asperity relock, see above.
    * - ``offset_track`` seeds 27 and 28, ``offset_track_srtr`` seeds 63 and
        64 (``make test-top``, ``make test-long``)
      - Offset tracking, see above.
@@ -247,6 +283,13 @@ Weaknesses
        one-clock ACS loop needs. The equalizer FIR is about 148,000 cells.
        The whole design is 1.23 M cells and 191,700 um2 with its RAM macros
        (``make synth``).
+   * - Ingress loops at their reset values
+     - With ``bl_shift`` 6 and ``gain_shift`` 8 the clean error level is
+       far above that with both loops held, which is how the other
+       top-level tests run: a dual-reader read at 30 dB without offset
+       averages 0.646 errors per 64-column block against 0.168
+       (``python3 dv/model/relock_study.py --levels``). The loops' own
+       noise has not been studied.
    * - Loop slips
      - Counted only in a run that takes the integrator over at the same
        ``nco_step``. The first sector of a read and a sector after a change

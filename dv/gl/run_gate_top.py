@@ -38,8 +38,9 @@ UNITS = {
 }
 
 # The top-level test that exercises each unit: smoke, but for the LMS, which adapts only in the
-# lms test, and the sector counters, which only tests that pop status records read out
-UNIT_TEST = {"srdc_sector_counters": "slip:27", "srdc_eq_lms": "lms:25"}
+# lms test, the sector counters, which only tests that pop status records read out, and timing
+# recovery, whose average frequency acts only in clocks that an asperity freezes
+UNIT_TEST = {"srdc_sector_counters": "slip:27", "srdc_eq_lms": "lms:25", "srdc_timing": "asperity_relock_all:27"}
 
 # Parameters that a unit's instances set, with the values its netlist was synthesized for (the
 # defaults). The netlist declares them so that the instance still elaborates, and stops if an

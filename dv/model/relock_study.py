@@ -305,8 +305,9 @@ def main(argv=None):
     add_stats(levels)
     for key in sorted(levels, key=str):
         kept = levels[key]
-        print(f"mode {key[0]} {key[1]} dB offset {key[2]:+.3f}{' ' + key[3] if len(key) > 3 else ''}: mean {kept['mean']:.3f} variance "
-              f"{kept['variance']:.3f} bound {kept['bound']}, {kept['lost']} sectors out of lock left out")
+        point = f"mode {key[0]} {key[1]} dB offset {key[2]:+.3f}" + (f" {key[3]}" if len(key) > 3 else "")
+        print(f"{point}: mean {kept['mean']:.3f} variance {kept['variance']:.3f} bound {kept['bound']}, "
+              f"{kept['lost']} sectors out of lock left out")
     if args.levels:
         write_levels(levels, LEVELS)
         return 0

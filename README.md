@@ -69,7 +69,9 @@ coverage figures, is `doc/test_plan.rst`. What does not work yet is listed in
 placement in its last synthesis, which predates this release's RTL changes,
 but an engine's ACS loop misses it by 432 ps once placed and globally
 routed, the zero-phase start of the timing loop is not built,
-offset tracking misses its target in both two-track modes, the whole-chain
+offset tracking misses its target in both two-track modes,
+the loops miss the asperity relock target on about 1.3% of asperities and
+first sectors of a read slip now and then, the whole-chain
 fixed-point loss misses its target and moves between draws of sectors, four
 tests that passed on the earlier AFE plant fail on the filtered one, and the
 equalizer FIR, the front end and several smaller units have no layout yet.
@@ -130,18 +132,18 @@ row, timing is before placement, at the slow ASAP7 corner with ideal wires.
 | Whole-chain bit error rate at 40 dB, 0.1% offset | | dual-reader 8.9e-4 and 9.8e-4 (two draws of 16 sectors); in the previous release's run, SRTR 1.2e-2 and conventional 1.7e-2 at 36 dB (one of two conventional sectors loses lock at 40 dB) | `make fxloss` |
 | Saturation erasures on clean media | fewer than 1 in 10,000 columns | none in 262,144 columns per mode, SNR (18, 24, 30 dB) and offset (0, +0.1%), so below 1.1e-5 | `srdc_float.py --erasures --snr 18 24 30 --freq 0 0.001 --sectors 16` |
 | Offset tracking, one bin in 2,048 columns | 95% of 200 steps | missed: dual-reader RTL 63.5% of 200 steps at random step columns, SRTR RTL 3.5%; with a bank over -2.5 to +2.5 nm the float study on the fixed-point front end settles 61.0% of steps in 0 to 2.5 nm and 60.0% in -2.5 to 0 nm dual-reader, 28.5% and 34.0% SRTR, at best 96.5% and 86.0% with the written bits as decisions | `make test-long` (`offset_track` seed 28, `offset_track_srtr` seed 64), `offset_study.py --span both` (see the design notes) |
-| Timing lock, 32,768-column sectors at +/-0.1% | the float model's error level | model: 48 of 48 fresh sectors over the three modes and both signs; RTL: 23 of 24 `lock_hold` entries (seed 56, dual-reader at 30 dB, misses its sync mark) | `python3 dv/model/lock_study.py --modes 0 2 1 --seeds 1 2 3 4 5 6 7 8`, `make test-top` (`lock_hold`) |
-| Asperity relock | within 512 columns | 18 dB, 0.1% offset: SRTR 0 columns, dual-reader 0 to 64, conventional 0 in two of three reads (the third loses lock before its asperity); 30 dB without offset: dual-reader 64 to 256 | `make test-top` (`asperity_relock`, `asperity_relock_all`) |
+| Timing lock, 32,768-column sectors at +/-0.1% | the float model's error level | missed: model 48 of 48 fresh sectors over the three modes and both signs; RTL 23 of 24 `lock_hold` entries (seed 56, dual-reader at 30 dB, misses its sync mark); over more sectors first sectors slip, 20 of the 1,024 6,144-column sectors that `asperity_sweep` decodes without an asperity lose lock (12 of 128 conventional first sectors), and the model loses 3 of 96 conventional sectors at +0.1% | `python3 dv/model/lock_study.py --modes 0 2 1 --seeds 1 2 3 4 5 6 7 8`, `make test-top` (`lock_hold`), `make test-long` (`asperity_sweep`), `lock_study.py --modes 0 --offsets 0.001 --length 6144` (seeds 1 to 96) |
+| Asperity relock | within 512 columns | missed: 13 of 1,024 asperities at 28 to 32 dB and 0 or +-0.1% offset miss the rule (3 never relock, 10 relock 576 to 2,176 columns after the erased run) and 2 cannot be judged, against 14 misses without the average frequency in frozen clocks; directed tests at 18 dB, 0.1% offset: SRTR 0 columns, dual-reader 0 to 64, conventional 0 in two of three reads (the third loses lock before its asperity); 30 dB without offset: dual-reader 128 to 384 | `make test-long` (`asperity_sweep` seeds 1 to 128), `make test-top` (`asperity_relock`, `asperity_relock_all`) |
 | Loop slips | clean sectors count none, a forced slip counts | on the earlier plant: 0 in 28 clean carried sectors (peak 0.18 of a recovered sample against a threshold of 0.27), 8 of 8 forced 0.55-column jumps counted; not rerun on the filtered plant | `make slip-study`, `make test-top` (`slip`) |
 | LMS, dual-reader 18 dB, head between bins | does not raise the bit-error rate | on the earlier plant: 7.29e-3 to 7.17e-3 half a bin off, 1.01e-2 to 9.10e-3 six and a half bins off (131,072 bits per point); not rerun on the filtered plant | `make lms-study` |
 | Empty-sector flood behind a held output | every packet once, in order, with its status | 55 packets (47 slotless) in order with their records, descriptor port closed at 32 in flight | `make test-top` (`empty_flood`) |
 | RTL coverage | 90% of lines and branches, every cover point | 100% of line points (865 of 865), 99.1% of branch points (876 of 884), 58 of 58 test-plan cover points, from the runs of `make test` | `make test`, then `make coverage` |
 | Layout | every net routed, no DRC violation, no negative setup or hold slack at both corners | ingress, offset estimator, sequencer, reassembly and output FIFO routed with 0 DRC and positive setup, hold, recovery and removal slack at both corners (ingress with its AFE input on the AFE budget from `clk_i`: setup +29.3 and +616.7 ps, hold +19.5 and +9.1 ps, 8,444 cells at 41.4%; estimator: setup +30.6 and +445.2 ps, hold +45.1 and +11.0 ps, 32,392 cells at 40.3%, 10.3 GB peak; sequencer: setup +162.3 and +478.1 ps, hold +68.0 and +8.1 ps, 31,819 cells at 44.6%; output FIFO: setup +513.5 and +851.9 ps, hold +21.5 and +10.3 ps, 4,026 cells and 6 macros at 31.6%); an engine (190,134 cells, 41.6%, 4.6 GB peak) through global routing with no overflow, setup -432.1 ps slow and +425.0 ps fast (ACS step -432.1 ps, candidate stage -75.4 ps), hold not repaired; SOVA through CTS with no hold violation and +246.0 ps setup, not routed; registers, LMS, FIR and front end not laid out (missed) | `make pnr` |
-| Gate-level checks | the synthesized netlist passes one top-level test, and from X leaves reset with every control output known | every unit's netlist, from the 1,199-cell reassembly to the 186,406-cell engine (sixteen units), leaves reset with its control outputs known in Icarus and passes one top-level test bit-exact with the model in place of its RTL (`smoke` seed 1, `lms` seed 25 for the LMS, `slip` seed 27 for the counters), timing recovery, the sequencer, the sector counters and the estimator on this release's RTL, the other units on the RTL before this release's structural bounds and counted extent; the whole netlist was not simulated, and the routed netlists were only taken out of reset from X (see Layout) | `make gl` |
+| Gate-level checks | the synthesized netlist passes one top-level test, and from X leaves reset with every control output known | every unit's netlist, from the 1,199-cell reassembly to the 186,406-cell engine (sixteen units), leaves reset with its control outputs known in Icarus and passes one top-level test bit-exact with the model in place of its RTL (`smoke` seed 1, `lms` seed 25 for the LMS, `slip` seed 27 for the counters, `asperity_relock_all` seed 27 for timing recovery), timing recovery, the sequencer, the sector counters and the estimator on this release's RTL, the other units on the RTL before this release's structural bounds and counted extent; the whole netlist was not simulated, and the routed netlists were only taken out of reset from X (see Layout) | `make gl` |
 | Mutants | 30 one-line faults, at most two waived | 71 rows: 62 killed, 9 proved equivalent by proofs that `make formal` runs, none waived, no survivors | `make mutants` |
 | Formal proofs | every proof passes | 36 of 36 runs as expected (each proof passes, each control fails), the detector's record-FIFO bound without an overflow assumption and the equivalence proofs of the nine proved mutants included | `make formal` |
-| Clock | 600 MHz | before placement the whole design met it with +37.7 ps worst slack (ACS loop) and the decision-to-candidate stage with +83.4 ps, on the RTL before this release's structural bounds, counted extent, queue of empty packets in the front end, mode-3 decode in the estimator, dropped reports in the sector counters, the sequencer's end of a read at a gate fall or reset and its end of given-up pairing at a datapath reset, none of which have been synthesized as a whole; alone with them the front end meets it by +88.8 ps, the equalizer by +199.4 ps, the sequencer by +358.9 ps and the SOVA by +525.8 ps; after placement the engine misses it (see Layout) | `make synth` (whole design, 119 minutes on 8 cores; units with `SRDC_TOP` and `SRDC_FILELIST` set) |
-| Size | | whole design 1,243,354 cells and 194,020 um2 with its RAM macros, each engine about 186,000 cells, the FIR 139,000, timing recovery 82,300 | `make synth`, `make gl` |
+| Clock | 600 MHz | before placement the whole design met it with +37.7 ps worst slack (ACS loop) and the decision-to-candidate stage with +83.4 ps, on the RTL before this release's structural bounds, counted extent, queue of empty packets in the front end, mode-3 decode in the estimator, dropped reports in the sector counters, the sequencer's end of a read at a gate fall or reset, its end of given-up pairing at a datapath reset and the timing loop's average frequency in frozen clocks, none of which have been synthesized as a whole; alone with them the front end meets it by +35.6 ps, the equalizer by +199.4 ps, the sequencer by +358.9 ps and the SOVA by +525.8 ps; after placement the engine misses it (see Layout) | `make synth` (whole design, 119 minutes on 8 cores; units with `SRDC_TOP` and `SRDC_FILELIST` set) |
+| Size | | whole design 1,243,354 cells and 194,020 um2 with its RAM macros, each engine about 186,000 cells, the FIR 139,000, timing recovery 83,500 | `make synth`, `make gl` |
 | CI time | aimed at half an hour | missed: 44 minutes on a clean clone of this release with an empty HOME on an otherwise idle 8-core machine, within the 120 minutes that CI allows; fewer cores not tried with this suite | `.ci/run` |
 
 ## Layout
