@@ -401,16 +401,15 @@ Weaknesses
      - ``make slip-study`` has not been run again since the AFE filter and
        the loop changes, so the margins above are from the earlier plant.
    * - CI time
-     - CI aims at half an hour. ``.ci/run`` took 44 minutes on a clean
-       clone of this release on an otherwise idle 8-core machine, so the
-       target is missed by 14 minutes, although the run stays within the
-       120 minutes that CI allows. Each mutant row builds its unit's
+     - CI aims at half an hour. ``.ci/run`` took 27 minutes on a clean
+       clone of this release on an otherwise idle 8-core machine, but 44
+       minutes for the previous release on the same machine, so the margin
+       depends on the machine's load. Each mutant row builds its unit's
        testbench again, which takes about four minutes for each of the 22
        rows of the sequencer and register bench. Fewer cores have not been
-       tried with this suite. An earlier, smaller suite took 48 minutes on
-       five cores of an 8-core machine while a layout ran on the other
-       three. A mutant run stopped at its time limit can take make's job
-       slots with it, which lowers the parallelism for the rest of the run.
+       tried with this suite. A mutant run stopped at its time limit can
+       take make's job slots with it, which lowers the parallelism for the
+       rest of the run.
    * - Macro behaviour
      - The RAM wrappers assume the ASAP7 macros hold their read data across
        write and idle cycles and use active-high enables. The Liberty files

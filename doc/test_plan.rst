@@ -1187,10 +1187,10 @@ targets.
      - Measured
    * - Line points
      - 90%
-     - 865 of 865 (100%)
+     - 870 of 870 (100%)
    * - Branch points
      - 90%
-     - 876 of 884 (99.1%)
+     - 882 of 890 (99.1%)
    * - Test-plan cover points
      - all
      - 58 of 58, one more excluded
@@ -1205,7 +1205,7 @@ Every file not listed below has all its points hit.
      - Lines, branches
      - Points not hit
    * - ``srdc_timing_loop.sv``
-     - 100%, 97.7%
+     - 100%, 97.9%
      - The run clock count held at its maximum, and a slip length above 15.
        The count cannot reach its maximum (2^21 - 1) through the front
        end's ports. A run ends at its sector's end, which the extent puts at
