@@ -364,9 +364,44 @@ int relock_bound[3];
 // One-sided normal quantile of the run bound (99.9%)
 localparam real RunQuantile = 3.09;
 
-function automatic real run_bound(sector_plan sector, int blocks);
-  return real'(blocks) * relock_mean[sector.mode] +
-      RunQuantile * $sqrt(real'(blocks) * relock_variance[sector.mode]);
+function automatic real run_bound(sector_plan sector, int blocks, real mean);
+  return real'(blocks) * mean + RunQuantile * $sqrt(real'(blocks) * relock_variance[sector.mode]);
+endfunction
+
+// Relock column among the blocks from column first on, or -1. Scanning back from the sector end,
+// it keeps the earliest start from which every complete block keeps to the block bound and all of
+// them together keep to the run bound. With a decode of the same samples without the asperity, a
+// block over the bound still counts when the same block of that decode is at the bound or over
+// it, and the run bound takes that decode's mean where it is above the clean level. The error
+// totals of both decodes over the blocks come back as well.
+function automatic int relock_column(sector_plan sector, sector_plan replay, int first,
+                                     output int total, output int replay_total,
+                                     output int blocks);
+  int starts[$];
+  int counts[$];
+  int replay_counts[$];
+  int relock = -1;
+  bit all_inside = 1;
+  total = 0;
+  replay_total = 0;
+  blocks = 0;
+  for (int b = first; b + RelockBlock <= sector.length; b += RelockBlock) begin
+    starts.push_back(b);
+    counts.push_back(block_errors(sector, b));
+    replay_counts.push_back((replay == null) ? 0 : block_errors(replay, b));
+  end
+  for (int i = starts.size() - 1; i >= 0; i--) begin
+    real mean;
+    total += counts[i];
+    replay_total += replay_counts[i];
+    blocks++;
+    all_inside &= counts[i] <= relock_bound[sector.mode] ||
+        (replay != null && replay_counts[i] >= relock_bound[sector.mode]);
+    mean = relock_mean[sector.mode];
+    if (real'(replay_total) > mean * real'(blocks)) mean = real'(replay_total) / real'(blocks);
+    if (all_inside && real'(total) <= run_bound(sector, blocks, mean)) relock = starts[i];
+  end
+  return relock;
 endfunction
 
 // Erased run around columns first to last, where a gap of fewer than RelockGap clean columns
@@ -381,20 +416,17 @@ function automatic void erased_run(sector_plan sector, int first, int last, outp
   if (column_erased(sector, c)) run_last = c;
 endfunction
 
-// Relock distance after one asperity. Blocks of 64 columns start at the first column after the
-// erased run. The relock column is the first block start from which every complete block keeps
-// to the block bound and all of them together keep to the run bound.
+// Relock distance after one asperity, with blocks of 64 columns from the first column after the
+// erased run. These tests make no decode without the asperity.
 function automatic void measure_relock(sector_plan sector, asperity_t asperity, int fd);
   int first;
   int last;
   int erased_first;
   int erased_last;
-  int starts[$];
-  int counts[$];
-  int relock = -1;
-  int total = 0;
-  int blocks = 0;
-  bit all_inside = 1;
+  int relock;
+  int total;
+  int replay_total;
+  int blocks;
   check_covered(sector, asperity, first, last);
   if (first < 0 || captured[sector.tag].size() != sector.length) begin
     $error("tag %0d: %0d of %0d columns captured", sector.tag, captured[sector.tag].size(),
@@ -409,18 +441,7 @@ function automatic void measure_relock(sector_plan sector, asperity_t asperity, 
     int count = block_errors(sector, b);
     $fwrite(fd, "tag %0d mode %0d column %0d errors %0d\n", sector.tag, sector.mode, b, count);
   end
-  for (int b = erased_last + 1; b + RelockBlock <= sector.length; b += RelockBlock) begin
-    starts.push_back(b);
-    counts.push_back(block_errors(sector, b));
-  end
-
-  // Scan back from the sector end, keeping the earliest start that holds both bounds
-  for (int i = starts.size() - 1; i >= 0; i--) begin
-    total += counts[i];
-    blocks++;
-    all_inside &= counts[i] <= relock_bound[sector.mode];
-    if (all_inside && real'(total) <= run_bound(sector, blocks)) relock = starts[i];
-  end
+  relock = relock_column(sector, null, erased_last + 1, total, replay_total, blocks);
   $display(
       "asperity_relock: tag %0d mode %0d, %0d samples, columns %0d to %0d erased, relocks at column %0d, %0d after the run",
       sector.tag, sector.mode, asperity.length, erased_first, erased_last, relock,
@@ -2289,16 +2310,12 @@ function automatic int judge_sweep(sector_plan sector, sector_plan replay, asper
   int last;
   int run_first;
   int run_last;
-  int starts[$];
-  int counts[$];
-  int replay_counts[$];
-  int relock = -1;
-  int total = 0;
-  int replay_total = 0;
-  int blocks = 0;
+  int relock;
+  int total;
+  int replay_total;
+  int blocks;
   int differ = 0;
   int compared = 0;
-  bit all_inside = 1;
   string place = "first";
   string relock_text = "no relock column";
   string replay_text = "in lock";
@@ -2318,28 +2335,7 @@ function automatic int judge_sweep(sector_plan sector, sector_plan replay, asper
   for (int b = 0; b + RelockBlock <= sector.length; b += RelockBlock)
   $fwrite(fd, "tag %0d replay %0d mode %0d column %0d errors %0d replay %0d\n", sector.tag,
           replay.tag, sector.mode, b, block_errors(sector, b), block_errors(replay, b));
-  for (int b = run_last + 1; b + RelockBlock <= sector.length; b += RelockBlock) begin
-    starts.push_back(b);
-    counts.push_back(block_errors(sector, b));
-    replay_counts.push_back(block_errors(replay, b));
-  end
-
-  // Scan back from the sector end. A block over the bound still counts as inside when the same
-  // block of the replay is at the bound or over it, and the run bound takes the replay's mean
-  // where that is above the clean level.
-  for (int i = starts.size() - 1; i >= 0; i--) begin
-    real mean;
-    total += counts[i];
-    replay_total += replay_counts[i];
-    blocks++;
-    all_inside &= counts[i] <= relock_bound[sector.mode] ||
-        replay_counts[i] >= relock_bound[sector.mode];
-    mean = relock_mean[sector.mode];
-    if (real'(replay_total) > mean * real'(blocks)) mean = real'(replay_total) / real'(blocks);
-    if (all_inside && real'(total) <= real'(blocks) * mean +
-        RunQuantile * $sqrt(real'(blocks) * relock_variance[sector.mode]))
-      relock = starts[i];
-  end
+  relock = relock_column(sector, replay, run_last + 1, total, replay_total, blocks);
   replay_lost = lost_lock(replay);
 
   // Copy check. The first sector of a read starts fresh in both plays, so every column whose
