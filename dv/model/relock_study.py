@@ -71,21 +71,14 @@ def read_media(data, rng):
 
 
 def readback(islands, mode, offset, snr_db, rng, start_nm):
-    """Converter input of both readers before quantization, in units of one island's peak."""
-    pitch = plant.BIT_PITCH / (ADC_RATE / RATE[mode] * (1 + offset))
-    count = int((islands["bits"].shape[1] * plant.BIT_PITCH - start_nm) / pitch) // 4 * 4
-    positions = start_nm + pitch * np.arange(count)
-    sigma = 10 ** (-snr_db / 20)
+    """Converter input of both readers before quantization, with reader 1 one track pitch above
+    the centre line in every mode, as in the testbench."""
     heads = {
         model.MODE_DUAL: (0.0, plant.TRACK_PITCH),
         model.MODE_SRTR: (plant.TRACK_PITCH / 2, plant.TRACK_PITCH),
         model.MODE_CONV: (0.0, plant.TRACK_PITCH),
     }[mode]
-    out = np.zeros((2, count))
-    for reader, y in enumerate(heads):
-        out[reader] = plant.readback_at(islands, mode, y, positions)
-        out[reader] += plant.plant_noise(count, pitch, plant.column_rate(mode), sigma, rng)
-    return out, pitch
+    return plant.converter_input(islands, mode, heads, ADC_RATE / RATE[mode], offset, snr_db, rng, start_nm)
 
 
 def converter(analog, asperities):

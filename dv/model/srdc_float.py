@@ -248,25 +248,33 @@ def testbench_media(data, preamble_len, sync_pattern, trailing, rng):
     }
 
 
-def afe_sector(islands, mode, adc_per_column, freq_offset, offset_nm, snr_db, rng, start_nm=0.0):
-    """ADC samples of both readers, [2, clocks, 4], from a free-running
-    converter that takes adc_per_column * (1 + freq_offset) samples per
-    column, starting at start_nm along the track."""
+def converter_input(islands, mode, heads, adc_per_column, freq_offset, snr_db, rng, start_nm=0.0):
+    """Noisy readback of both readers at the converter, [2, samples], in units
+    of one island's peak, and the sample pitch in nm. heads holds each
+    reader's cross-track position, or None for a reader with noise alone."""
     columns = islands["bits"].shape[1]
     pitch = BIT_PITCH / (adc_per_column * (1 + freq_offset))
     count = int((columns * BIT_PITCH - start_nm) / pitch) // 4 * 4
     positions = start_nm + pitch * np.arange(count)
     sigma = 10 ** (-snr_db / 20)
+    out = np.zeros((2, count))
+    for reader, y in enumerate(heads):
+        signal = readback_at(islands, mode, y, positions) if y is not None else np.zeros(count)
+        out[reader] = signal + plant_noise(count, pitch, column_rate(mode), sigma, rng)
+    return out, pitch
+
+
+def afe_sector(islands, mode, adc_per_column, freq_offset, offset_nm, snr_db, rng, start_nm=0.0):
+    """ADC samples of both readers, [2, clocks, 4], from a free-running
+    converter that takes adc_per_column * (1 + freq_offset) samples per
+    column, starting at start_nm along the track."""
     if mode == MODE_DUAL:
         heads = [offset_nm, TRACK_PITCH + offset_nm]
     elif mode == MODE_SRTR:
         heads = [TRACK_PITCH / 2 + offset_nm, None]
     else:
         heads = [offset_nm, None]
-    out = np.zeros((2, count))
-    for reader, y in enumerate(heads):
-        signal = readback_at(islands, mode, y, positions) if y is not None else np.zeros(count)
-        out[reader] = signal + plant_noise(count, pitch, column_rate(mode), sigma, rng)
+    out, _ = converter_input(islands, mode, heads, adc_per_column, freq_offset, snr_db, rng, start_nm)
     adc = np.clip(np.round(out * ADC_GAIN), *ADC_RANGE).astype(np.int64)
     return adc.reshape(2, -1, 4)
 
