@@ -29,7 +29,9 @@ rtl/srdc_offset_windows.sv
 rtl/srdc_offset_dec.sv
 rtl/srdc_offset_est.sv
 rtl/srdc_engine_inbuf.sv
+rtl/srdc_engine_ctl.sv
 rtl/srdc_engine_bm.sv
+rtl/srdc_engine_cand.sv
 rtl/srdc_engine_acs.sv
 rtl/srdc_engine_best.sv
 rtl/srdc_engine.sv

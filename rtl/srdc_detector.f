@@ -3,7 +3,9 @@ rtl/srdc_ram_pkg.sv
 rtl/srdc_fifo.sv
 rtl/srdc_ram_1p.sv
 rtl/srdc_ram_1r1w.sv
+rtl/srdc_engine_ctl.sv
 rtl/srdc_engine_bm.sv
+rtl/srdc_engine_cand.sv
 rtl/srdc_engine_acs.sv
 rtl/srdc_engine_best.sv
 rtl/srdc_engine.sv

@@ -36,144 +36,86 @@ module srdc_engine
   localparam int unsigned BaseW = TermW + 1;
   localparam int unsigned SlotPosW = $clog2(BlockLen);
 
-  // Pipeline stages, counted in registers after the column is taken
-  localparam int unsigned StageCand = 3;
-  localparam int unsigned StageAcs = 4;
-  localparam int unsigned StagePm = 5;
-  localparam int unsigned StageDm = 6;
-  localparam int unsigned StageOut = 9;
+  // Schedule and step control
+  logic     take;
+  logic     start;
+  seg_hdr_t hdr;
+  logic     cand_early;
+  logic     cand_step0;
+  logic     cand_erase;
+  logic     cand_conv;
+  logic     acs_valid;
+  logic     acs_conv;
+  logic     pm_conv;
 
-  if (StageOut + 1 >= BlockLen) begin : gen_latency_check
-    $error("srdc_engine keeps one header register, so its latency must stay below a slot");
-  end
+  srdc_engine_ctl u_ctl (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush_i),
+      .blk_room_i  (blk_room_i),
+      .col_valid_i (col_valid_i),
+      .col_ready_o (col_ready_o),
+      .col_sos_i   (col_sos_i),
+      .col_eos_i   (col_eos_i),
+      .col_erase_i (col_i.erase),
+      .hdr_i       (hdr_i),
+      .take_o      (take),
+      .start_o     (start),
+      .hdr_o       (hdr),
+      .cand_early_o(cand_early),
+      .cand_step0_o(cand_step0),
+      .cand_erase_o(cand_erase),
+      .cand_conv_o (cand_conv),
+      .acs_valid_o (acs_valid),
+      .acs_conv_o  (acs_conv),
+      .pm_conv_o   (pm_conv),
+      .out_step_o  (stp_valid_o),
+      .out_pad_o   (stp_pad_o),
+      .out_first_o (stp_first_o),
+      .out_last_o  (stp_last_o),
+      .out_erase_o (stp_erase_o)
+  );
 
-  typedef struct packed {
-    logic step;
-    logic pad;
-    logic step0;
-    logic step1;
-    logic last;
-    logic erase;
-    logic conv;
-  } ctl_t;
+  assign stp_hdr_o = hdr;
 
-  // Slot schedule
-  //
-  // Each block of 64 steps fills one slot of the survivor memory. A segment may
-  // start only when the step count is a multiple of 64. Real steps go out one
-  // per column taken and a gap inside a segment sends nothing. After the last
-  // column of a segment, and whenever no segment is open, a pad step goes out on
-  // every clock, so the count always reaches the next slot boundary and the
-  // tracebacks keep moving while the engine waits.
-  //
-  // No block starts, in a segment or at its start, while the soft-output unit
-  // has no output area to promise it. The promise is counted when the block's
-  // first step reaches the soft-output unit, about ten clocks later, and block
-  // starts are at least a slot apart, so the room we register a clock early
-  // already counts the block before.
-  logic                    in_seg_q;
-  logic                    ready_q;
-  logic                    second_q;
-  logic     [SlotPosW-1:0] slot_pos_q;
-  seg_hdr_t                hdr_q;
-
-  logic                    take;
-  logic                    start;
-  logic                    step;
-  logic                    in_seg_d;
-  logic     [SlotPosW-1:0] slot_pos_d;
-  ctl_t                    ctl_d;
-
-  assign take  = col_valid_i && ready_q;
-  assign start = take && !in_seg_q;
-  assign step  = take || !in_seg_q;
-
-  always_comb begin
-    in_seg_d   = in_seg_q;
-    slot_pos_d = slot_pos_q;
-    if (take) begin
-      in_seg_d = !col_eos_i;
-    end
-    if (step) begin
-      slot_pos_d = slot_pos_q + 1'b1;
-    end
-  end
-
-  always_comb begin
-    ctl_d.step  = step;
-    ctl_d.pad   = !take;
-    ctl_d.step0 = start;
-    ctl_d.step1 = take && in_seg_q && second_q;
-    ctl_d.last  = take && col_eos_i;
-    ctl_d.erase = take && col_i.erase;
-    ctl_d.conv  = take && (start ? hdr_i.conv : hdr_q.conv);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      in_seg_q   <= 1'b0;
-      ready_q    <= 1'b0;
-      second_q   <= 1'b0;
-      slot_pos_q <= '0;
-    end else if (flush_i) begin
-      in_seg_q   <= 1'b0;
-      ready_q    <= 1'b1;
-      second_q   <= 1'b0;
-      slot_pos_q <= '0;
-    end else begin
-      in_seg_q   <= in_seg_d;
-      ready_q    <= (slot_pos_d == '0) ? blk_room_i : in_seg_d;
-      slot_pos_q <= slot_pos_d;
-      if (take) begin
-        second_q <= start;
-      end
-    end
-  end
-
-  // The header is read again at step 0 of the ACS and at the output. Segments
-  // start at least one slot apart and the pipeline is shorter than a slot, so
-  // one register is enough.
-  always_ff @(posedge clk_i) begin
-    if (start) begin
-      hdr_q <= hdr_i;
-    end
-  end
-
-  // Step control pipeline
-  ctl_t ctl_q[StageOut+1];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int i = 0; i <= StageOut; i++) begin
-        ctl_q[i] <= '0;
-      end
-    end else if (flush_i) begin
-      for (int i = 0; i <= StageOut; i++) begin
-        ctl_q[i] <= '0;
-      end
-    end else begin
-      ctl_q[0] <= ctl_d;
-      for (int i = 1; i <= StageOut; i++) begin
-        ctl_q[i] <= ctl_q[i-1];
-      end
-    end
-  end
-
-  // Branch-metric pipeline
+  // Branch-metric pipeline per track
   logic signed [BaseW-1:0] base[NumTracks][NumStates][NumChoices] [2];
   logic signed [TermW-1:0] m2  [NumTracks][NumStates][         2];
 
-  srdc_engine_bm u_bm (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush_i),
-      .in_valid_i (take),
-      .in_col_i   (col_i),
-      .in_target_i(start ? hdr_i.target : hdr_q.target),
-      .in_step0_i (start),
-      .base_o     (base),
-      .m2_o       (m2)
-  );
+  for (genvar t = 0; t < NumTracks; t++) begin : g_bm
+    srdc_engine_bm #(
+        .Track(t)
+    ) u_bm (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (flush_i),
+        .in_valid_i (take),
+        .in_y_i     ((t == 0) ? col_i.y0 : col_i.y1),
+        .in_erase_i (col_i.erase),
+        .in_target_i(start ? hdr_i.target[t] : hdr.target[t]),
+        .in_step0_i (start),
+        .base_o     (base[t]),
+        .m2_o       (m2[t])
+    );
+  end
+
+  // Candidate squares per track
+  logic        [  SqW-1:0] square [NumTracks][NumStates] [NumChoices][2];
+  logic signed [TermW-1:0] l2_cur [NumTracks][NumStates];
+  logic signed [TermW-1:0] l2_prev[NumTracks][NumStates];
+
+  for (genvar t = 0; t < NumTracks; t++) begin : g_cand
+    srdc_engine_cand u_cand (
+        .clk_i    (clk_i),
+        .base_i   (base[t]),
+        .l2_cur_i (l2_cur[t]),
+        .l2_prev_i(l2_prev[t]),
+        .early_i  (cand_early),
+        .step_i   (acs_valid),
+        .zero_i   (cand_erase || (cand_conv && t == 1)),
+        .square_o (square[t])
+    );
+  end
 
   // Add compare select
   logic [PmW-1:0] pm  [NumStates];
@@ -184,67 +126,37 @@ module srdc_engine
   srdc_engine_acs u_acs (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .base_i      (base),
+      .square_i    (square),
       .m2_i        (m2),
-      .cand_early_i(ctl_q[StageCand].step0 || ctl_q[StageCand].step1),
-      .cand_erase_i(ctl_q[StageCand].erase),
-      .cand_conv_i (ctl_q[StageCand].conv),
-      .acs_valid_i (ctl_q[StageAcs].step && !ctl_q[StageAcs].pad),
-      .acs_step0_i (ctl_q[StageAcs].step0),
-      .acs_conv_i  (ctl_q[StageAcs].conv),
-      .init_first_i(hdr_q.first),
-      .init_state_i(hdr_q.init_state),
+      .init_load_i (cand_step0),
+      .init_first_i(hdr.first),
+      .init_state_i(hdr.init_state),
+      .acs_valid_i (acs_valid),
+      .acs_conv_i  (acs_conv),
       .pm_o        (pm),
       .dec_o       (dec),
       .rdec_o      (rdec),
-      .dm_o        (dm)
+      .dm_o        (dm),
+      .l2_cur_o    (l2_cur),
+      .l2_prev_o   (l2_prev)
   );
 
-  // Best state after each step
+  // Best state after each step, with the row aligned to it
+  if (EngStageOut - EngStagePm != 4 || EngStageDm != EngStagePm + 1) begin : gen_stage_check
+    $error("srdc_engine_best aligns the row for a four-clock search after the metric stage");
+  end
+
   srdc_engine_best u_best (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .pm_i  (pm),
-      .conv_i(ctl_q[StagePm].conv),
-      .best_o(stp_best_o)
+      .conv_i(pm_conv),
+      .dec_i (dec),
+      .rdec_i(rdec),
+      .dm_i  (dm),
+      .best_o(stp_best_o),
+      .row_o (stp_row_o)
   );
-
-  // Align the row with the best state
-  localparam int unsigned DecDelay = StageOut - StagePm;
-  localparam int unsigned DmDelay = StageOut - StageDm;
-
-  logic [    1:0] dec_pipe_q [DecDelay][NumStates];
-  logic [    1:0] rdec_pipe_q[ DmDelay][NumStates];
-  logic [DmW-1:0] dm_pipe_q  [ DmDelay][NumStates];
-
-  always_ff @(posedge clk_i) begin
-    dec_pipe_q[0]  <= dec;
-    rdec_pipe_q[0] <= rdec;
-    dm_pipe_q[0]   <= dm;
-    for (int i = 1; i < DecDelay; i++) begin
-      dec_pipe_q[i] <= dec_pipe_q[i-1];
-    end
-    for (int i = 1; i < DmDelay; i++) begin
-      rdec_pipe_q[i] <= rdec_pipe_q[i-1];
-      dm_pipe_q[i]   <= dm_pipe_q[i-1];
-    end
-  end
-
-  always_comb begin
-    for (int s = 0; s < NumStates; s++) begin
-      stp_row_o[s].dec  = dec_pipe_q[DecDelay-1][s];
-      stp_row_o[s].rdec = rdec_pipe_q[DmDelay-1][s];
-      stp_row_o[s].dm   = dm_pipe_q[DmDelay-1][s];
-    end
-  end
-
-  assign col_ready_o = ready_q;
-  assign stp_valid_o = ctl_q[StageOut].step;
-  assign stp_pad_o   = ctl_q[StageOut].pad;
-  assign stp_first_o = ctl_q[StageOut].step0;
-  assign stp_last_o  = ctl_q[StageOut].last;
-  assign stp_erase_o = ctl_q[StageOut].erase;
-  assign stp_hdr_o   = hdr_q;
 
 `ifndef SYNTHESIS
   // Slot position seen at the output, for the checks only
@@ -270,16 +182,10 @@ module srdc_engine
 `endif
 
   // Column handshake
-  `SRDC_ASSERT_KNOWN(ColValidKnown, col_valid_i, clk_i, rst_ni)
   `SRDC_ASSERT(ColHeldUntilTaken, col_valid_i && !col_ready_o && !flush_i |=> col_valid_i, clk_i,
                rst_ni)
   `SRDC_ASSERT(ColStableUntilTaken, col_valid_i && !col_ready_o && !flush_i |=> $stable
                                     ({col_i, col_sos_i, col_eos_i}), clk_i, rst_ni)
-  `SRDC_ASSERT(SegmentOpensWithSos, take && !in_seg_q |-> col_sos_i, clk_i, rst_ni)
-  `SRDC_ASSERT(NoSosInsideSegment, take && in_seg_q |-> !col_sos_i, clk_i, rst_ni)
-  `SRDC_ASSERT(StartOnSlotBoundary, start |-> slot_pos_q == '0, clk_i, rst_ni)
-
-  // Step stream
   `SRDC_ASSERT_KNOWN(StepValidKnown, stp_valid_o, clk_i, rst_ni)
   `SRDC_ASSERT(FirstStepOnSlotBoundary, stp_valid_o && stp_first_o |-> out_pos_q == '0, clk_i,
                rst_ni)
@@ -294,13 +200,6 @@ module srdc_engine
   `SRDC_ASSERT(HeaderKnownAtFirst, stp_valid_o && stp_first_o |-> !$isunknown(stp_hdr_o), clk_i,
                rst_ni)
 
-  `SRDC_COVER(CoverBackToBack, start && $past(take && col_eos_i), clk_i, rst_ni)
-  `SRDC_COVER(CoverGapInSegment, in_seg_q && !take, clk_i, rst_ni)
-  `SRDC_COVER(CoverBlockWaitsForRoom, in_seg_q && col_valid_i && slot_pos_q == '0 && !ready_q,
-              clk_i, rst_ni)
-  `SRDC_COVER(CoverStartWaitsForSlot, col_valid_i && col_sos_i && !in_seg_q && !ready_q, clk_i,
-              rst_ni)
   `SRDC_COVER(CoverErasedStep, stp_valid_o && stp_erase_o, clk_i, rst_ni)
-  `SRDC_COVER(CoverSingleColumnSegment, start && col_eos_i, clk_i, rst_ni)
 
 endmodule

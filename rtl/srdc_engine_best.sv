@@ -1,14 +1,23 @@
-// Pipelined best-state search over the path metrics, one tree level per clock
+// Pipelined best-state search over the path metrics, one tree level per clock.
+//
+// The row of each step (survivor choices, runner-up choices and metric
+// differences) is delayed alongside, so it leaves with the best state after
+// that same step.
 module srdc_engine_best
   import srdc_pkg::*;
 #(
     localparam int unsigned Latency = 4
 ) (
-    input  logic              clk_i,
-    input  logic              rst_ni,
-    input  logic [   PmW-1:0] pm_i  [NumStates],
-    input  logic              conv_i,
-    output logic [StateW-1:0] best_o
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  logic  [      PmW-1:0] pm_i  [NumStates],
+    input  logic                  conv_i,
+    // Row of the same step; runner-up choices and differences a clock later
+    input  logic  [          1:0] dec_i [NumStates],
+    input  logic  [          1:0] rdec_i[NumStates],
+    input  logic  [      DmW-1:0] dm_i  [NumStates],
+    output logic  [   StateW-1:0] best_o,
+    output surv_t [NumStates-1:0] row_o
 );
   `include "srdc_assert.svh"
 
@@ -61,6 +70,32 @@ module srdc_engine_best
   end
 
   assign best_o = best_q;
+
+  // Row alignment
+  logic [    1:0] dec_pipe_q [  Latency][NumStates];
+  logic [    1:0] rdec_pipe_q[Latency-1][NumStates];
+  logic [DmW-1:0] dm_pipe_q  [Latency-1][NumStates];
+
+  always_ff @(posedge clk_i) begin
+    dec_pipe_q[0]  <= dec_i;
+    rdec_pipe_q[0] <= rdec_i;
+    dm_pipe_q[0]   <= dm_i;
+    for (int i = 1; i < Latency; i++) begin
+      dec_pipe_q[i] <= dec_pipe_q[i-1];
+    end
+    for (int i = 1; i < Latency - 1; i++) begin
+      rdec_pipe_q[i] <= rdec_pipe_q[i-1];
+      dm_pipe_q[i]   <= dm_pipe_q[i-1];
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NumStates; s++) begin
+      row_o[s].dec  = dec_pipe_q[Latency-1][s];
+      row_o[s].rdec = rdec_pipe_q[Latency-2][s];
+      row_o[s].dm   = dm_pipe_q[Latency-2][s];
+    end
+  end
 
 `ifndef SYNTHESIS
   // The tree has no reset, so the check follows the conventional flag of each

@@ -58,6 +58,13 @@ package srdc_pkg;
   localparam int unsigned BmW = 14;
   localparam int unsigned PmW = 16;
   localparam int unsigned DmW = 12;
+
+  // Engine pipeline stages, counted in registers after a column is taken
+  localparam int unsigned EngStageCand = 3;
+  localparam int unsigned EngStageAcs = 4;
+  localparam int unsigned EngStagePm = 5;
+  localparam int unsigned EngStageDm = 6;
+  localparam int unsigned EngStageOut = 9;
   localparam int unsigned InitPenalty = 4096;
   localparam int unsigned SovaWindow = 16;
   localparam int unsigned LlrW = 6;

@@ -31,15 +31,15 @@ report_checks -corner WC -path_delay max -group_path_count $path_count \
   -digits 1 >> $report_file
 
 # Engine loops
-# Yosys renames a register after the output port it drives, so pm_q is pm_o
-# and dec_q is dec_o in the netlist.
+# Yosys renames a register after the output port it drives, so dec_q is dec_o
+# and the lag-two registers are l2_cur_o and l2_prev_o in the netlist.
 set loops {
   "ACS loop"
-  {*u_acs/pm_o* *u_acs/pm_q* *u_acs/dec_o* *u_acs/dec_q* *u_acs/dec_hot_q*}
-  {*u_acs/pm_o* *u_acs/pm_q* *u_acs/dec_o* *u_acs/dec_q* *u_acs/dec_hot_q*}
+  {*u_acs/pm_q* *u_acs/dec_o* *u_acs/dec_hot_q*}
+  {*u_acs/pm_q* *u_acs/pm_o* *u_acs/dec_o* *u_acs/dec_hot_q* *u_acs/l2_cur_o*}
   "Decision to next candidates"
-  {*u_acs/l2_cur_q* *u_acs/l2_prev_q*}
-  {*u_acs/square_q*}
+  {*u_acs/l2_cur_o* *u_acs/l2_prev_o*}
+  {*u_cand/square_*}
 }
 foreach {name from_patterns to_patterns} $loops {
   set from_cells [get_cells -quiet -hierarchical $from_patterns]

@@ -18,7 +18,9 @@ OUTPUT_SIDE = [
     "rtl/srdc_out_fifo.sv",
 ]
 DETECTOR = [
+    "rtl/srdc_engine_ctl.sv",
     "rtl/srdc_engine_bm.sv",
+    "rtl/srdc_engine_cand.sv",
     "rtl/srdc_engine_acs.sv",
     "rtl/srdc_engine_best.sv",
     "rtl/srdc_engine.sv",

@@ -72,9 +72,9 @@ module srdc_engine_tb;
 
   always @(posedge clk) begin
     room_q <= blk_room;
-    if (rst_n && !flush && col_valid && dut.slot_pos_q == '0) begin
+    if (rst_n && !flush && col_valid && dut.u_ctl.slot_pos_q == '0) begin
       if (col_ready && !room_q) $error("block started without output room");
-      if (!col_ready && dut.in_seg_q) room_waits++;
+      if (!col_ready && dut.u_ctl.in_seg_q) room_waits++;
     end
   end
 

@@ -1,4 +1,4 @@
-// Lag-two reset check for srdc_engine, included just before its endmodule
+// Lag-two reset check for srdc_engine_ctl, included just before its endmodule
 
 // Start in reset
 logic formal_init_q = 1'b1;
@@ -12,9 +12,9 @@ logic [1:0] l2_writes_q;
 logic l2_write;
 logic l2_read;
 
-assign l2_write = ctl_q[StageAcs].step && !ctl_q[StageAcs].pad;
-assign l2_read = ctl_q[StageCand].step && !ctl_q[StageCand].pad && !ctl_q[StageCand].step0 &&
-    !ctl_q[StageCand].step1;
+assign l2_write = ctl_q[EngStageAcs].step && !ctl_q[EngStageAcs].pad;
+assign l2_read = ctl_q[EngStageCand].step && !ctl_q[EngStageCand].pad && !ctl_q[EngStageCand].step0 &&
+    !ctl_q[EngStageCand].step1;
 
 always_ff @(posedge clk_i or negedge rst_ni) begin
   if (!rst_ni) l2_writes_q <= '0;

@@ -35,10 +35,10 @@ def replace_line(lines, index, new):
 
 
 def m13_prepare(row):
-    """Copy the engine with the harness included in front of its endmodule."""
-    lines = (ROOT / "rtl" / "srdc_engine.sv").read_text().split("\n")
+    """Copy the engine's control unit with the harness included in front of its endmodule."""
+    lines = (ROOT / "rtl" / "srdc_engine_ctl.sv").read_text().split("\n")
     lines.insert(only_line(lines, "endmodule"), '`include "l2_reset.svh"')
-    (WORK / "srdc_engine.sv").write_text("\n".join(lines))
+    (WORK / "srdc_engine_ctl.sv").write_text("\n".join(lines))
 
 
 def mutant_line(row, lines):
