@@ -33,6 +33,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # A block with many macros against few cells needs a larger core for the
 # macro placer to find a tiling, so it sets its own utilization here.
 SRDC_UTILIZATION_srdc_out_fifo = 30
+# At 40% the SOVA's four 256-bit survivor macros leave global routing
+# congested around their pins.
+SRDC_UTILIZATION_srdc_sova = 25
 export CORE_UTILIZATION = $(or $(SRDC_UTILIZATION_$(SRDC_TOP)),40)
 
 # The output FIFO's macros fill the top of the core edge to edge with their
@@ -43,19 +46,13 @@ ifneq ($(SRDC_CTS_ARGS_$(SRDC_TOP)),)
 export CTS_ARGS = $(SRDC_CTS_ARGS_$(SRDC_TOP))
 endif
 # Endpoint groups that the layout report times on their own, as group=pattern
-SRDC_ENDPOINTS_srdc_engine = acs_step=u_acs/pm_o* acs_step=u_acs/dec_o* \
-  acs_step=u_acs/dec_hot_q* acs_step=u_acs/l2_cur_q* candidates=u_acs/square_q*
+SRDC_ENDPOINTS_srdc_engine_acs = acs_step=pm_q* acs_step=dec_q* acs_step=dec_hot_q* \
+  acs_step=l2_cur_q*
 export SRDC_ENDPOINT_GROUPS = $(SRDC_ENDPOINTS_$(SRDC_TOP))
 
-# The engine's ACS step misses by about 300 ps after placement, and CTS
-# repair does not move that in the hour it spends on the failing endpoints,
-# so the engine is not repaired after CTS or global routing. It is timed
-# with the global-route parasitics as placement left it, hold included.
-SRDC_SKIP_REPAIR_srdc_engine = 1
-ifneq ($(SRDC_SKIP_REPAIR_$(SRDC_TOP)),)
-export SKIP_CTS_REPAIR_TIMING = 1
-export SKIP_INCREMENTAL_REPAIR = 1
-endif
+# Hold is repaired to 20 ps rather than zero, because detailed routing moves
+# the fast corner's hold by a few picoseconds after the last repair.
+export HOLD_SLACK_MARGIN = 20
 
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
