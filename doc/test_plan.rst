@@ -976,11 +976,11 @@ first loop clock overwrites the excess and the armed flag. The miter
 from reset, with the same contents in the registers without a reset. It
 assumes that after a reset or a flush ``run_i`` rises only together with
 ``run_start_i``. This holds in ``srdc_timing``, because the run marks reach
-the loop through registers that a reset and a flush clear, and a mark with
-``run`` but without ``run_start`` needs a run start before it. Counting the
-clocks since the first run start, the miter checks that the outputs and
-every other register match, and that each moved register matches again by
-its own clock (``run_clk_q`` and ``freq_follow_q`` two clocks after the
+the loop from registers of ``srdc_timing_ctrl`` that a reset and a flush
+clear, and a mark with ``run`` but without ``run_start`` needs a run start
+before it. Counting the clocks since the first run start, the miter checks
+that the outputs and every other register match, and that each moved
+register matches again by its own clock (``run_clk_q`` and ``freq_follow_q`` two clocks after the
 start, ``excess_q``, ``armed_q`` and ``freq_q`` three), and that no clock
 before the third coasts. It closes by 1-induction with smtbmc yices. Its control
 drops the run assumption and fails on the outputs at step 5.
@@ -1080,7 +1080,7 @@ each feature.
      - reset to 1, so the first sector's entries count as stale
      - ``stale_entries`` of ``dv/eq/run.sh`` (no sector leaves)
    * - M66
-     - ``srdc_timing.sv``, the ``fresh`` flag of the ingress mark
+     - ``srdc_timing_ctrl.sv``, the ``fresh`` flag of the ingress mark
      - ``sec_first_i`` is dropped, so a gate-rise start keeps the old
        integrator
      - ``gate_rise`` of ``dv/timing/run_timing.py`` (model mismatch)

@@ -16,6 +16,7 @@ rtl/srdc_interp.sv
 rtl/srdc_timing_loop.sv
 rtl/srdc_sync_search.sv
 rtl/srdc_col_assembly.sv
+rtl/srdc_timing_ctrl.sv
 rtl/srdc_timing.sv
 rtl/srdc_frontend.sv
 rtl/srdc_elastic_buf.sv

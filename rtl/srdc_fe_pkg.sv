@@ -21,6 +21,9 @@ package srdc_fe_pkg;
   localparam int unsigned ErrW = 12;
   localparam int unsigned TimingLag = 12;
 
+  // Run configuration before the first run, in every unit that keeps a copy of it
+  localparam fe_cfg_t CfgReset = '0;
+
   // Sector bookkeeping
   localparam int unsigned SecClkW = 20;
   localparam int unsigned SecSmpW = SecClkW + 2;

@@ -9,7 +9,8 @@ module srdc_interp
     input  sample_t [    3:0] taps_i,
     input  logic    [MuW-1:0] mu_i,
     output logic              valid_o,
-    output sample_t           y_o
+    output sample_t           y_o,
+    output sample_t           y_next_o
 );
   `include "srdc_assert.svh"
 
@@ -93,16 +94,20 @@ module srdc_interp
   end
 
   // Round and saturate
+  // The loop takes the sample before our output register and registers it itself, so its error
+  // terms start from its own flops.
   logic signed [ProdW-1:0] out_sum;
-  sample_t y_q;
+  sample_t y_next, y_q;
 
   assign out_sum = (ProdW'(b_q[6]) <<< 6) + (prod3_q >>> 8) + ProdW'(32);
+  assign y_next  = sat_sample(24'(out_sum >>> 6));
 
   always_ff @(posedge clk_i) begin
-    y_q <= sat_sample(24'(out_sum >>> 6));
+    y_q <= y_next;
   end
 
   assign y_o = y_q;
+  assign y_next_o = y_next;
 
   `SRDC_ASSERT_KNOWN(OutKnown, valid_o ? y_o : '0, clk_i, rst_ni)
 

@@ -23,15 +23,12 @@ module srdc_timing_loop
     input  logic                                  same_step_i,
     input  logic                                  take_i,
     input  logic    [SamplesPerClk-1:0]           valid_i,
-    input  sample_t [SamplesPerClk-1:0]           y_i,
-    input  sample_t [SamplesPerClk-1:0]           y1_i,
-    input  logic                                  dual_i,
+    input  sample_t [SamplesPerClk-1:0]           y_next_i,
+    input  sample_t [SamplesPerClk-1:0]           y1_next_i,
+    input  logic                                  dual_next_i,
     input  logic                                  conv_i,
     input  logic    [SamplesPerClk-1:0]           erase_i,
-    // The loop reads only its own fields of the sector configuration
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  fe_cfg_t                               cfg_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  fe_cfg_t                               cfg_next_i,
     output logic    [              4:1][PosW-1:0] step_o,
     output logic                                  slip_o
 );
@@ -55,6 +52,31 @@ module srdc_timing_loop
   // A third of the slicer level. Behind the AFE filter this gives the conventional detector the
   // most slope per unit of noise, about 1.4 times what half the slicer level gives.
   localparam sample_t WeakLevel = sample_t'(AgcLevel / 3);
+
+  // Own copies of the run configuration, the mode and the recovered samples
+  // Each is loaded with the next value of the register it copies, so the two agree in every clock
+  // and the error terms and the step start from flops of this unit. Only the loop's own fields of
+  // the configuration are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  fe_cfg_t cfg_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic dual_mode_q;
+  sample_t [SamplesPerClk-1:0] y_q, y1_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q <= CfgReset;
+      dual_mode_q <= 1'b0;
+    end else begin
+      cfg_q <= cfg_next_i;
+      dual_mode_q <= dual_next_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    y_q  <= y_next_i;
+    y1_q <= y1_next_i;
+  end
 
   sample_t y_prev_q, y1_prev_q;
   logic signed [TermW-1:0] term_d[SamplesPerClk];
@@ -87,25 +109,32 @@ module srdc_timing_loop
     for (int j = 0; j < SamplesPerClk; j++) begin
       sample_t y_now, y_before, y1_now, y1_before;
       logic live;
-      y_now = y_i[j];
-      y1_now = y1_i[j];
-      y_before = (j == 0) ? y_prev_q : y_i[j-1];
-      y1_before = (j == 0) ? y1_prev_q : y1_i[j-1];
+      y_now = y_q[j];
+      y1_now = y1_q[j];
+      y_before = (j == 0) ? y_prev_q : y_q[j-1];
+      y1_before = (j == 0) ? y1_prev_q : y1_q[j-1];
       have_prev[j] = (j == 0) ? !run_start_i : 1'b1;
       live = valid_i[j] && have_prev[j];
       weak_d[j] = is_weak(y_now) || is_weak(y_before);
-      term_d[j] = live ? mm_term(y_now, y_before, decide(y_now, y1_now, dual_i),
-                                 decide(y_before, y1_before, dual_i)) : '0;
-      term1_d[j] = (live && dual_i) ? mm_term(y1_now, y1_before, decide(y1_now, y_now, 1'b1),
-                                              decide(y1_before, y_before, 1'b1)) : '0;
+      term_d[j] = live ? mm_term(
+        y_now,
+        y_before,
+        decide(
+          y_now, y1_now, dual_mode_q
+        ),
+        decide(
+          y_before, y1_before, dual_mode_q)
+      ) : '0;
+      term1_d[j] = (live && dual_mode_q) ? mm_term(y1_now, y1_before, decide(y1_now, y_now, 1'b1),
+                                                   decide(y1_before, y_before, 1'b1)) : '0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int j = SamplesPerClk - 1; j >= 0; j--) begin
       if (valid_i[j] && (j == SamplesPerClk - 1 || !valid_i[j+1])) begin
-        y_prev_q  <= y_i[j];
-        y1_prev_q <= y1_i[j];
+        y_prev_q  <= y_q[j];
+        y1_prev_q <= y1_q[j];
       end
     end
   end
@@ -130,7 +159,7 @@ module srdc_timing_loop
       same_step_q <= 1'b0;
     end else begin
       live_q <= run_i;
-      dual_q <= dual_i;
+      dual_q <= dual_mode_q;
       first_q <= run_start_i;
       fresh_q <= run_start_i && fresh_i;
       frozen_q <= |(valid_i & erase_i);
@@ -176,22 +205,22 @@ module srdc_timing_loop
 
   // Gains of the next clock
   // The run phase and the shift amounts are set one clock ahead, so the error clock only sees
-  // registers. They use cfg_i one clock early. cfg_i changes only with a run start at the input,
+  // registers. They use cfg_q one clock early. cfg_q changes only with a run start at the input,
   // well ahead of that run's first error, and the loop's work on the previous run's last errors
   // in between is dropped at the run start.
   assign idx_next = (flush_i || run_start_i) ? '0 : live_q ? run_inc : run_clk_q;
-  assign acq_next = idx_next < RunW'(cfg_i.acq_len);
-  assign hold_next = idx_next < (wide_run ? RunW'(cfg_i.acq_len) : RunW'(cfg_i.acq_len >> 1));
+  assign acq_next = idx_next < RunW'(cfg_q.acq_len);
+  assign hold_next = idx_next < (wide_run ? RunW'(cfg_q.acq_len) : RunW'(cfg_q.acq_len >> 1));
 
   // Tracking gears, narrower at 8 and 32 times the acquisition length
-  assign gear1_next = idx_next >= (RunW'(cfg_i.acq_len) << Gear1Shift);
-  assign gear2_next = idx_next >= (RunW'(cfg_i.acq_len) << Gear2Shift);
+  assign gear1_next = idx_next >= (RunW'(cfg_q.acq_len) << Gear1Shift);
+  assign gear2_next = idx_next >= (RunW'(cfg_q.acq_len) << Gear2Shift);
 
   // A run that starts a read holds its integrator through all of acquisition, because a start
   // near half a bit can take the whole preamble to pull in. It then tracks one gear wider up to 4
   // times the acquisition length, so its integrator learns the offset before the phase drifts off.
   assign wide_run = run_start_i ? fresh_i : wide_run_q;
-  assign wide_next = wide_run && (idx_next < (RunW'(cfg_i.acq_len) << WideShift));
+  assign wide_next = wide_run && (idx_next < (RunW'(cfg_q.acq_len) << WideShift));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -205,15 +234,15 @@ module srdc_timing_loop
 
   always_comb begin
     logic [4:0] kp_sum, ki_sum;
-    kp_sum = 5'(cfg_i.trk_kp_shift) + 5'(gear1_next) + 5'(gear2_next);
-    ki_sum = 5'(cfg_i.trk_ki_shift) + (5'(gear1_next) << 1) + (5'(gear2_next) << 1);
+    kp_sum = 5'(cfg_q.trk_kp_shift) + 5'(gear1_next) + 5'(gear2_next);
+    ki_sum = 5'(cfg_q.trk_ki_shift) + (5'(gear1_next) << 1) + (5'(gear2_next) << 1);
     trk_kp = kp_sum[4] ? 4'd15 : kp_sum[3:0];
     trk_ki = ki_sum[4] ? 4'd15 : ki_sum[3:0];
 
     // The wide gear ends before the first narrow one, so it starts from the programmed shifts
     if (wide_next) begin
-      trk_kp = (cfg_i.trk_kp_shift == '0) ? '0 : cfg_i.trk_kp_shift - 4'd1;
-      trk_ki = (cfg_i.trk_ki_shift < 4'd2) ? '0 : cfg_i.trk_ki_shift - 4'd2;
+      trk_kp = (cfg_q.trk_kp_shift == '0) ? '0 : cfg_q.trk_kp_shift - 4'd1;
+      trk_ki = (cfg_q.trk_ki_shift < 4'd2) ? '0 : cfg_q.trk_ki_shift - 4'd2;
     end
   end
 
@@ -221,10 +250,10 @@ module srdc_timing_loop
   // it acquires with twice the proportional gain
   logic [3:0] acq_kp;
 
-  assign acq_kp  = (conv_i && cfg_i.acq_kp_shift != '0) ? cfg_i.acq_kp_shift - 4'd1 :
-                   cfg_i.acq_kp_shift;
+  assign acq_kp  = (conv_i && cfg_q.acq_kp_shift != '0) ? cfg_q.acq_kp_shift - 4'd1 :
+                   cfg_q.acq_kp_shift;
   assign kp_next = acq_next ? acq_kp : trk_kp;
-  assign ki_next = acq_next ? cfg_i.acq_ki_shift : trk_ki;
+  assign ki_next = acq_next ? cfg_q.acq_ki_shift : trk_ki;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -277,7 +306,7 @@ module srdc_timing_loop
         run_clk_q <= run_inc;
       end
       first_loop_q <= first_q;
-      slip_count_q <= live_q && carried && !acquiring_q && (cfg_i.slip_len != '0);
+      slip_count_q <= live_q && carried && !acquiring_q && (cfg_q.slip_len != '0);
       slip_acq_q <= acquiring_q;
       carried_q <= carried;
     end
@@ -325,7 +354,7 @@ module srdc_timing_loop
   assign integ_use = first_loop_q ? start_q : integ_q;
   assign integ_sum = (IntegW + 2)'(integ_use) + integ_step_q;
   assign step_excess = freq_hold_q ? SumW'(freq_q >>> 8) : SumW'(integ_use >>> 8) + prop_q;
-  assign step_sum = SumW'({1'b0, cfg_i.nco_step}) + step_excess;
+  assign step_sum = SumW'({1'b0, cfg_q.nco_step}) + step_excess;
 
   assign freq_diff = (FreqW + 1)'(integ_use) + ((FreqW + 1)'(prop_q) <<< 8) - (FreqW + 1)'(freq_q);
   assign freq_next = freq_follow_q ? FreqW'(integ_use) :
@@ -434,10 +463,10 @@ module srdc_timing_loop
     if (!rst_ni) begin
       leak_q <= '0;
     end else begin
-      leak_q <= (cfg_i.slip_len > LeakMax) ? LeakMax[3:0] : cfg_i.slip_len[3:0];
+      leak_q <= (cfg_q.slip_len > LeakMax) ? LeakMax[3:0] : cfg_q.slip_len[3:0];
     end
   end
-  assign thresh = SlipW'(cfg_i.slip_thresh) <<< SlipUnit;
+  assign thresh = SlipW'(cfg_q.slip_thresh) <<< SlipUnit;
 
   // Two compares in parallel keep the magnitude out of the path
   assign over   = (excess_use > thresh) || (excess_use < -thresh);

@@ -56,8 +56,8 @@ UNITS = {
         "filelist": SEQREGS_FILES,
     },
     "frontend": {
-        "files": ["srdc_ingress.sv", "srdc_timing.sv", "srdc_timing_loop.sv", "srdc_nco.sv", "srdc_interp.sv",
-                  "srdc_sync_search.sv", "srdc_col_assembly.sv", "srdc_frontend.sv"],
+        "files": ["srdc_ingress.sv", "srdc_timing.sv", "srdc_timing_ctrl.sv", "srdc_timing_loop.sv", "srdc_nco.sv",
+                  "srdc_interp.sv", "srdc_sync_search.sv", "srdc_col_assembly.sv", "srdc_frontend.sv"],
         "test": "python3 dv/timing/run_timing.py",
         "filelist": "rtl/srdc_frontend.f",
     },
@@ -78,7 +78,7 @@ UNITS = {
         "filelist": "rtl/srdc_eq2d.f",
     },
     "timing": {
-        "files": ["srdc_timing.sv"],
+        "files": ["srdc_timing_ctrl.sv"],
         "test": "python3 dv/timing/run_timing.py",
         "filelist": "rtl/srdc_frontend.f",
     },

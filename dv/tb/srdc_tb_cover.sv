@@ -306,7 +306,7 @@ bind srdc_top srdc_tb_cover u_plan_cover (
     .pair_lost_i    (pair_lost),
     .sec_start_i    (sec_start),
     .sec_first_i    (sec_first),
-    .fresh_after_i  (u_frontend.u_timing.fresh_q),
+    .fresh_after_i  (u_frontend.u_timing.u_ctrl.fresh_q),
     .loop_take_i    (u_frontend.u_timing.u_loop.take_i),
     .loop_live_i    (u_frontend.u_timing.u_loop.live_q),
     .loop_settled_i (u_frontend.u_timing.u_loop.settled_q),

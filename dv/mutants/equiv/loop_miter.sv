@@ -12,12 +12,12 @@ module srdc_loop_miter
     input logic                        same_step_i,
     input logic                        take_i,
     input logic    [SamplesPerClk-1:0] valid_i,
-    input sample_t [SamplesPerClk-1:0] y_i,
-    input sample_t [SamplesPerClk-1:0] y1_i,
-    input logic                        dual_i,
+    input sample_t [SamplesPerClk-1:0] y_next_i,
+    input sample_t [SamplesPerClk-1:0] y1_next_i,
+    input logic                        dual_next_i,
     input logic                        conv_i,
     input logic    [SamplesPerClk-1:0] erase_i,
-    input fe_cfg_t                     cfg_i
+    input fe_cfg_t                     cfg_next_i
 );
 
   typedef struct packed {
@@ -37,12 +37,12 @@ module srdc_loop_miter
       .same_step_i(same_step_i),
       .take_i     (take_i),
       .valid_i    (valid_i),
-      .y_i        (y_i),
-      .y1_i       (y1_i),
-      .dual_i     (dual_i),
+      .y_next_i   (y_next_i),
+      .y1_next_i  (y1_next_i),
+      .dual_next_i(dual_next_i),
       .conv_i     (conv_i),
       .erase_i    (erase_i),
-      .cfg_i      (cfg_i),
+      .cfg_next_i (cfg_next_i),
       .step_o     (gold.step),
       .slip_o     (gold.slip)
   );
@@ -57,12 +57,12 @@ module srdc_loop_miter
       .same_step_i(same_step_i),
       .take_i     (take_i),
       .valid_i    (valid_i),
-      .y_i        (y_i),
-      .y1_i       (y1_i),
-      .dual_i     (dual_i),
+      .y_next_i   (y_next_i),
+      .y1_next_i  (y1_next_i),
+      .dual_next_i(dual_next_i),
       .conv_i     (conv_i),
       .erase_i    (erase_i),
-      .cfg_i      (cfg_i),
+      .cfg_next_i (cfg_next_i),
       .step_o     (gate.step),
       .slip_o     (gate.slip)
   );
@@ -77,6 +77,7 @@ module srdc_loop_miter
   // Registers without a reset start with the same contents in both copies
   always @* begin
     if (init_q) begin
+      assume (u_gold.y_q == u_gate.y_q && u_gold.y1_q == u_gate.y1_q);
       assume (u_gold.y_prev_q == u_gate.y_prev_q && u_gold.y1_prev_q == u_gate.y1_prev_q);
       assume (u_gold.all_total_q == u_gate.all_total_q);
       assume (u_gold.strong_total_q == u_gate.strong_total_q);
@@ -97,9 +98,9 @@ module srdc_loop_miter
     else if (phase_q != '0 || run_start_i) phase_q <= phase_q + (phase_q != 2'd3);
   end
 
-  // The loop's run marks leave srdc_timing through registers that a reset or a flush clears, and
-  // a run mark without run_start needs a run start before it. So after a reset or a flush, run_i
-  // stays low until a clock that carries run_start_i, and run_start_i comes with run_i.
+  // The loop's run marks leave srdc_timing_ctrl through registers that a reset or a flush
+  // clears, and a run mark without run_start needs a run start before it. So after a reset or a
+  // flush, run_i stays low until a clock that carries run_start_i, and run_start_i comes with run_i.
   always @* begin
     assume (!run_start_i || run_i);
 `ifndef CONTROL
@@ -140,7 +141,9 @@ module srdc_loop_miter
       u_gold.prop_q == u_gate.prop_q &&
       u_gold.integ_step_q == u_gate.integ_step_q && u_gold.start_q == u_gate.start_q &&
       u_gold.diff_q == u_gate.diff_q && u_gold.trend_q == u_gate.trend_q &&
-      u_gold.dev_q == u_gate.dev_q && u_gold.freq_hold_q == u_gate.freq_hold_q;
+      u_gold.dev_q == u_gate.dev_q && u_gold.freq_hold_q == u_gate.freq_hold_q &&
+      u_gold.cfg_q == u_gate.cfg_q && u_gold.dual_mode_q == u_gate.dual_mode_q &&
+      u_gold.y_q == u_gate.y_q && u_gold.y1_q == u_gate.y1_q;
 
   // No run has been live and the run count is still clear, up to the run start and one clock after
   logic idle;
