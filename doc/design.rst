@@ -459,10 +459,10 @@ there is one clock old, which matters only for the last errors of the
 previous run after the next run has started at the input, and the loop
 drops that work at the run start. Synthesized alone
 (``make synth SRDC_FILELIST=srdc_frontend.f SRDC_TOP=srdc_frontend``), the
-front end is about 98,500 cells and 12,500 um2, and it meets 600 MHz at the
-slow corner before placement with 35.6 ps to spare, from ``first_loop_q``
-through the integrator's select and the update of the average frequency into
-``freq_q``. In an earlier synthesis of the same loop, between
+front end is about 102,100 cells and 12,900 um2, and it meets 600 MHz at the
+slow corner before placement with 18.6 ps to spare, from ``first_loop_q``
+through the integrator's select and add into ``integ_q``. The loop
+synthesized alone keeps 266.2 ps on the same path. In an earlier synthesis of the same loop, between
 registers the term sums kept 148.9 ps,
 the error clock into ``integ_step_q`` and ``prop_q`` more than 1 ns, and the
 integrator 398.1 ps. Before the sums moved ahead of their register the error
@@ -1555,9 +1555,9 @@ specification and 500 ps outside each port of a unit. Every unit meets
      - 17.4 ps
      - ACS step-0 flag to the decisions and path metrics
    * - ``srdc_frontend`` (``srdc_frontend.f``)
-     - 98,500
-     - 35.6 ps
-     - Timing loop's first-clock flag to the average frequency
+     - 102,100
+     - 18.6 ps
+     - Timing loop's first-clock flag to the integrator
    * - ``srdc_eq_fir`` (``srdc_eq2d.f``)
      - 138,900
      - 18.3 ps
@@ -1566,6 +1566,30 @@ specification and 500 ps outside each port of a unit. Every unit meets
      - 8,300
      - 39.1 ps
      - Configuration port to the baseline loop
+   * - ``srdc_timing_ctrl`` (``srdc_frontend.f``)
+     - 6,700
+     - 263.0 ps
+     - NCO position port to the interpolator taps
+   * - ``srdc_nco`` (``srdc_frontend.f``)
+     - 2,300
+     - 307.2 ps
+     - Mark port to the sample index base
+   * - ``srdc_interp`` (``srdc_frontend.f``)
+     - 6,100
+     - 227.4 ps
+     - Tap port to the cubic row's partial sums
+   * - ``srdc_timing_loop`` (``srdc_frontend.f``)
+     - 8,000
+     - 54.5 ps
+     - Sample valid port to the error term sums
+   * - ``srdc_sync_search`` (``srdc_frontend.f``)
+     - 1,400
+     - 251.9 ps
+     - Mode port to the match flags
+   * - ``srdc_col_assembly`` (``srdc_frontend.f``)
+     - 17,200
+     - 350.0 ps
+     - Mark position port to the read index
    * - ``srdc_sova`` (``srdc_sova.f``)
      - 15,600
      - 580.2 ps
@@ -1598,6 +1622,24 @@ specification and 500 ps outside each port of a unit. Every unit meets
      - 1,200
      - 265.6 ps
      - Status record input to the buffer read enable
+
+Timing recovery (``srdc_timing``) holds no logic of its own. It connects
+six units that are each laid out alone: the control (``srdc_timing_ctrl``),
+the NCO, eight interpolators, the loop, the sync search and the column
+assembly. The control holds the sector state at the ports, the sample
+windows and the tap selection, the count of a missed sector's extent, the
+marker pipeline and the queue of sector fields. A path from one unit into
+another starts at a flop, except for two kinds that stay inside the port
+budgets. The sequencer's ports reach flops of the ingress, the loop and the
+assembly through the control's run-start logic, and the NCO's positions
+reach the interpolators through the tap multiplexers, which take about
+360 ps of the control's budget. The loop keeps its own copies of the run
+configuration, the dual-reader flag and the recovered samples, and loads
+them from their next values (``cfg_next_o`` and ``dual_next_o`` of the
+control, ``y_next_o`` of each interpolator). Its error terms and its step
+then start from its own flops, and with the samples taken at its port the
+loop missed by 307.7 ps alone. Both copies of the configuration reset to
+``CfgReset`` of ``srdc_fe_pkg``.
 
 The engine runs a column through ten registers. The branch metrics take
 three (the errors against the 32 labels of each track, the products with
@@ -1688,7 +1730,7 @@ The reassembly, output FIFO and SOVA runs were made before the ports were
 timed from a flop and have not been repeated, and their run time and peak
 memory were not recorded. The registers (40,900 cells after
 synthesis), the LMS (about 43,000), the FIR (138,900) and the front end
-(98,500) have not been laid out.
+(102,100) have not been laid out.
 
 The ingress (``make pnr PNR_BLOCKS=srdc_frontend.f:srdc_ingress:route``)
 goes through the whole flow with every net routed, its AFE input timed from
@@ -1961,9 +2003,10 @@ Gate-level checks
 -----------------
 
 The synthesized netlist must pass one top-level test and, started from X in
-Icarus, leave reset with every control output known. The rows of timing
-recovery, the sequencer, the sector counters and the estimator are for the
-RTL of this release. The other rows are for the RTL before the detector's
+Icarus, leave reset with every control output known. The rows of the
+sequencer, the sector counters and the estimator are for the RTL of this
+release, and the row of timing recovery is for its RTL before it was split
+into units. The other rows are for the RTL before the detector's
 structural bounds and the counted extent of a missed sector, which changed
 the detector, the engine, the SOVA and the equalizer control among them. The whole netlist
 (1.24 M cells) is far too slow for either, so ``make gl``
@@ -1971,8 +2014,8 @@ the detector, the engine, the SOVA and the equalizer control among them. The who
 alone with the flow's synthesis step from ``syn/config.mk``, as ``make synth
 SRDC_FILELIST=<list> SRDC_TOP=<unit>`` runs it, into ``build/gl/synth``. The
 units are the modules that the file lists and the layout treat as units. Timing
-recovery is taken whole (``srdc_timing`` with its NCO, interpolators, loop,
-sync search and column assembly), and the sector counters are checked alone
+recovery is taken whole (``srdc_timing`` with its control, NCO,
+interpolators, loop, sync search and column assembly), and the sector counters are checked alone
 as well as inside the sequencer.
 
 For the reset check, ``dv/gl/run_reset_x.py`` puts the unit's netlist in a

@@ -56,8 +56,9 @@ Features not built or incomplete
        leaves reset with its control outputs known when started from X in
        Icarus, and passes its top-level test bit-exact with the model with
        its netlist in place of its RTL inside the RTL top (``make gl``).
-       Timing recovery, the sequencer, the sector counters and the
-       estimator ran on this release's RTL. The other units ran on the RTL
+       The sequencer, the sector counters and the estimator ran on this
+       release's RTL, timing recovery on its RTL before the split into
+       units. The other units ran on the RTL
        before the structural bounds of the detector and the counted extent
        of a missed sector, which changed the detector, the engine, the SOVA
        and the equalizer control. The
@@ -179,7 +180,7 @@ Targets missed or not measured
        frequency in frozen clocks, and the whole design has not been
        synthesized with them. The units that these changes touch were
        synthesized alone with them: the front end meets 600 MHz with
-       +35.6 ps (98,545 cells, worst path into the average frequency), the
+       +18.6 ps (102,135 cells, worst path into the loop integrator), the
        equalizer with +199.4 ps (its
        worst path ends at the record claim to the detector), the sequencer
        with +358.9 ps and the SOVA with +525.8 ps (``make synth`` with

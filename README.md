@@ -141,10 +141,10 @@ row, timing is before placement, at the slow ASAP7 corner with ideal wires.
 | Empty-sector flood behind a held output | every packet once, in order, with its status | 55 packets (47 slotless) in order with their records, descriptor port closed at 32 in flight | `make test-top` (`empty_flood`) |
 | RTL coverage | 90% of lines and branches, every cover point | 100% of line points (870 of 870), 99.1% of branch points (882 of 890), 58 of 58 test-plan cover points, from the runs of `make test` | `make test`, then `make coverage` |
 | Layout | every net routed, no DRC violation, no negative setup or hold slack at both corners | ingress, offset estimator, sequencer, reassembly and output FIFO routed with 0 DRC and positive setup, hold, recovery and removal slack at both corners (ingress with its AFE input on the AFE budget from `clk_i`: setup +29.3 and +616.7 ps, hold +19.5 and +9.1 ps, 8,444 cells at 41.4%; estimator: setup +30.6 and +445.2 ps, hold +45.1 and +11.0 ps, 32,392 cells at 40.3%, 10.3 GB peak; sequencer: setup +162.3 and +478.1 ps, hold +68.0 and +8.1 ps, 31,819 cells at 44.6%; output FIFO: setup +513.5 and +851.9 ps, hold +21.5 and +10.3 ps, 4,026 cells and 6 macros at 31.6%); an engine (190,134 cells, 41.6%, 4.6 GB peak) through global routing with no overflow, setup -432.1 ps slow and +425.0 ps fast (ACS step -432.1 ps, candidate stage -75.4 ps), hold not repaired; SOVA through CTS with no hold violation and +246.0 ps setup, not routed; registers, LMS, FIR and front end not laid out (missed) | `make pnr` |
-| Gate-level checks | the synthesized netlist passes one top-level test, and from X leaves reset with every control output known | every unit's netlist, from the 1,199-cell reassembly to the 186,406-cell engine (sixteen units), leaves reset with its control outputs known in Icarus and passes one top-level test bit-exact with the model in place of its RTL (`smoke` seed 1, `lms` seed 25 for the LMS, `slip` seed 27 for the counters, `asperity_relock_all` seed 27 for timing recovery), timing recovery, the sequencer, the sector counters and the estimator on this release's RTL, the other units on the RTL before this release's structural bounds and counted extent; the whole netlist was not simulated, and the routed netlists were only taken out of reset from X (see Layout) | `make gl` |
+| Gate-level checks | the synthesized netlist passes one top-level test, and from X leaves reset with every control output known | every unit's netlist, from the 1,199-cell reassembly to the 186,406-cell engine (sixteen units), leaves reset with its control outputs known in Icarus and passes one top-level test bit-exact with the model in place of its RTL (`smoke` seed 1, `lms` seed 25 for the LMS, `slip` seed 27 for the counters, `asperity_relock_all` seed 27 for timing recovery), the sequencer, the sector counters and the estimator on this release's RTL, timing recovery on its RTL before the split into units, the other units on the RTL before this release's structural bounds and counted extent; the whole netlist was not simulated, and the routed netlists were only taken out of reset from X (see Layout) | `make gl` |
 | Mutants | 30 one-line faults, at most two waived | 73 rows: 64 killed, 9 proved equivalent by proofs that `make formal` runs, none waived, no survivors | `make mutants` |
 | Formal proofs | every proof passes | 36 of 36 runs as expected (each proof passes, each control fails), the detector's record-FIFO bound without an overflow assumption and the equivalence proofs of the nine proved mutants included | `make formal` |
-| Clock | 600 MHz | before placement the whole design met it with +37.7 ps worst slack (ACS loop) and the decision-to-candidate stage with +83.4 ps, on the RTL before this release's structural bounds, counted extent, queue of empty packets in the front end, mode-3 decode in the estimator, dropped reports in the sector counters, the sequencer's end of a read at a gate fall or reset, its end of given-up pairing at a datapath reset and the timing loop's average frequency in frozen clocks, none of which have been synthesized as a whole; alone with them the front end meets it by +35.6 ps, the equalizer by +199.4 ps, the sequencer by +358.9 ps and the SOVA by +525.8 ps; after placement the engine misses it (see Layout) | `make synth` (whole design, 119 minutes on 8 cores; units with `SRDC_TOP` and `SRDC_FILELIST` set) |
+| Clock | 600 MHz | before placement the whole design met it with +37.7 ps worst slack (ACS loop) and the decision-to-candidate stage with +83.4 ps, on the RTL before this release's structural bounds, counted extent, queue of empty packets in the front end, mode-3 decode in the estimator, dropped reports in the sector counters, the sequencer's end of a read at a gate fall or reset, its end of given-up pairing at a datapath reset and the timing loop's average frequency in frozen clocks, none of which have been synthesized as a whole; alone with them the front end meets it by +18.6 ps, the equalizer by +199.4 ps, the sequencer by +358.9 ps and the SOVA by +525.8 ps; after placement the engine misses it (see Layout) | `make synth` (whole design, 119 minutes on 8 cores; units with `SRDC_TOP` and `SRDC_FILELIST` set) |
 | Size | | whole design 1,243,354 cells and 194,020 um2 with its RAM macros, each engine about 186,000 cells, the FIR 139,000, timing recovery 83,500 | `make synth`, `make gl` |
 | CI time | aimed at half an hour | 27 minutes on a clean clone of this release with an empty HOME on an otherwise idle 8-core machine; fewer cores not tried with this suite | `.ci/run` |
 
