@@ -1,9 +1,9 @@
 // 2D equalizer datapath, four columns of both tracks per clock
 //
-// Buffer beats shift into a window of five beats, and when the middle beat is
-// an output beat all 192 products are formed in one stage from the LMS working
-// copy, which the LMS loads from the coefficient set named by the token. Three stages of 3-input adds reduce each column's 24
-// products, and the last stage rounds and saturates to the equalizer output.
+// Buffer beats shift into a window of five beats. When the middle beat is an output beat, every
+// column and track takes its taps from the window and the LMS working copy into its own
+// srdc_eq_fir_col, which multiplies and sums them in four stages. Here we keep the window, the
+// valid and sideband pipelines beside those stages, and the final round and saturate.
 module srdc_eq_fir
   import srdc_pkg::*;
   import srdc_eq_pkg::*;
@@ -27,15 +27,8 @@ module srdc_eq_fir
 );
   `include "srdc_assert.svh"
 
-  localparam int unsigned Sum1W = ProdW + 2;
-  localparam int unsigned Sum2W = ProdW + 4;
-  localparam int unsigned Sum1N = TermsPerCol / 3;
-  localparam int unsigned Sum2N = (Sum1N + 2) / 3;
   localparam int unsigned RoundBit = CoefFrac - 1;
 
-  typedef logic signed [ProdW-1:0] prod_t;
-  typedef logic signed [Sum1W-1:0] sum1_t;
-  typedef logic signed [Sum2W-1:0] sum2_t;
   typedef logic signed [AccW-1:0] acc_t;
 
   // Token aligned with the buffer read data
@@ -115,108 +108,80 @@ module srdc_eq_fir
     end
   end
 
-  // Products, x_l[n + 6 - k] sits at window column i + 14 - k for output column i
+  // Taps of output column i, x_l[n + 6 - k] at window column i + 14 - k
   localparam int unsigned CenterCol = FirReach * ColsPerBeat + EqLead;
 
-  prod_t [ColsPerBeat-1:0][NumTracks-1:0][TermsPerCol-1:0] prod_q;
-  logic [ColsPerBeat-1:0] prod_erase_q;
-  logic prod_valid_q;
-  logic prod_set_q;
-  eq_meta_t prod_meta_q;
+  logic [ColsPerBeat-1:0][TermsPerCol-1:0][SampleW-1:0] tap_sample;
   coef_set_t coef_sel;
+
+  always_comb begin
+    for (int i = 0; i < ColsPerBeat; i++) begin
+      for (int k = 0; k < EqTaps; k++) begin
+        tap_sample[i][k]        = win_q[i+CenterCol-k].lane0;
+        tap_sample[i][EqTaps+k] = win_q[i+CenterCol-k].lane1;
+      end
+    end
+  end
 
   // The LMS working copy, loaded from the set of the stream
   assign coef_sel = coef_i;
 
-  function automatic logic signed [SampleW-1:0] lane_sample(
-      logic signed [SampleW-1:0] lane0, logic signed [SampleW-1:0] lane1, int lane);
-    return (lane == 0) ? lane0 : lane1;
-  endfunction
+  // Multiply-accumulate of each column and track
+  logic prod_valid_q;
+  logic sum1_valid_q;
+  logic sum2_valid_q;
+  logic acc_valid_q;
+  acc_t [ColsPerBeat-1:0][NumTracks-1:0] column_acc;
+
+  for (genvar i = 0; i < ColsPerBeat; i++) begin : g_col
+    for (genvar t = 0; t < NumTracks; t++) begin : g_track
+      srdc_eq_fir_col u_mac (
+          .clk_i    (clk_i),
+          .rst_ni   (rst_ni),
+          .prod_en_i(win_valid_q),
+          .sum1_en_i(prod_valid_q),
+          .sum2_en_i(sum1_valid_q),
+          .acc_en_i (sum2_valid_q),
+          .sample_i (tap_sample[i]),
+          .coef_i   (coef_sel[t*TermsPerCol+:TermsPerCol]),
+          .acc_o    (column_acc[i][t])
+      );
+    end
+  end
+
+  // Erasure flags and beat data beside the adder stages
+  logic [ColsPerBeat-1:0] prod_erase_q;
+  logic prod_set_q;
+  eq_meta_t prod_meta_q;
+  logic [ColsPerBeat-1:0] sum1_erase_q;
+  logic sum1_set_q;
+  eq_meta_t sum1_meta_q;
+  logic [ColsPerBeat-1:0] sum2_erase_q;
+  logic sum2_set_q;
+  eq_meta_t sum2_meta_q;
+  logic [ColsPerBeat-1:0] acc_erase_q;
+  logic acc_set_q;
+  eq_meta_t acc_meta_q;
 
   always_ff @(posedge clk_i) begin
     if (win_valid_q) begin
       for (int i = 0; i < ColsPerBeat; i++) begin
-        for (int t = 0; t < NumTracks; t++) begin
-          for (int l = 0; l < NumLanes; l++) begin
-            for (int k = 0; k < EqTaps; k++) begin
-              prod_q[i][t][l*EqTaps+k] <= prod_t'($signed(coef_sel[(t*NumLanes+l)*EqTaps+k])) *
-                  prod_t'(lane_sample(win_q[i+CenterCol-k].lane0, win_q[i+CenterCol-k].lane1, l));
-            end
-          end
-        end
         prod_erase_q[i] <= win_q[FirReach*ColsPerBeat+i].erase;
       end
       prod_meta_q <= win_meta_q;
       prod_set_q  <= win_set_q;
     end
-  end
-
-  // First adder level, 24 to 8 per column and track
-  sum1_t [ColsPerBeat-1:0][NumTracks-1:0][Sum1N-1:0] sum1_q;
-  logic [ColsPerBeat-1:0] sum1_erase_q;
-  logic sum1_valid_q;
-  logic sum1_set_q;
-  eq_meta_t sum1_meta_q;
-
-  always_ff @(posedge clk_i) begin
     if (prod_valid_q) begin
-      for (int i = 0; i < ColsPerBeat; i++) begin
-        for (int t = 0; t < NumTracks; t++) begin
-          for (int g = 0; g < Sum1N; g++) begin
-            sum1_q[i][t][g] <= Sum1W'(prod_q[i][t][3*g]) + Sum1W'(prod_q[i][t][3*g+1])
-                + Sum1W'(prod_q[i][t][3*g+2]);
-          end
-        end
-      end
       sum1_erase_q <= prod_erase_q;
       sum1_meta_q  <= prod_meta_q;
       sum1_set_q   <= prod_set_q;
     end
-  end
-
-  // Second level, 8 to 3
-  sum2_t [ColsPerBeat-1:0][NumTracks-1:0][Sum2N-1:0] sum2_q;
-  logic [ColsPerBeat-1:0] sum2_erase_q;
-  logic sum2_valid_q;
-  logic sum2_set_q;
-  eq_meta_t sum2_meta_q;
-
-  always_ff @(posedge clk_i) begin
     if (sum1_valid_q) begin
-      for (int i = 0; i < ColsPerBeat; i++) begin
-        for (int t = 0; t < NumTracks; t++) begin
-          for (int g = 0; g < Sum2N; g++) begin
-            sum2_t partial;
-            partial = '0;
-            for (int m = 3 * g; m < 3 * g + 3; m++) begin
-              if (m < Sum1N) begin
-                partial = partial + Sum2W'(sum1_q[i][t][m]);
-              end
-            end
-            sum2_q[i][t][g] <= partial;
-          end
-        end
-      end
       sum2_erase_q <= sum1_erase_q;
       sum2_meta_q  <= sum1_meta_q;
       sum2_set_q   <= sum1_set_q;
     end
-  end
-
-  // Last level, 3 to 1
-  acc_t [ColsPerBeat-1:0][NumTracks-1:0] acc_q;
-  logic [ColsPerBeat-1:0] acc_erase_q;
-  logic acc_valid_q;
-  logic acc_set_q;
-  eq_meta_t acc_meta_q;
-
-  always_ff @(posedge clk_i) begin
     if (sum2_valid_q) begin
-      for (int i = 0; i < ColsPerBeat; i++) begin
-        for (int t = 0; t < NumTracks; t++) begin
-          acc_q[i][t] <= AccW'(sum2_q[i][t][0]) + AccW'(sum2_q[i][t][1]) + AccW'(sum2_q[i][t][2]);
-        end
-      end
       acc_erase_q <= sum2_erase_q;
       acc_meta_q  <= sum2_meta_q;
       acc_set_q   <= sum2_set_q;
@@ -279,8 +244,8 @@ module srdc_eq_fir
     if (acc_valid_q) begin
       for (int i = 0; i < ColsPerBeat; i++) begin
         if (i < 32'(acc_meta_q.ncol)) begin
-          out_beat_q.col[i].y0    <= round_sat(acc_q[i][0]);
-          out_beat_q.col[i].y1    <= round_sat(acc_q[i][1]);
+          out_beat_q.col[i].y0    <= round_sat(column_acc[i][0]);
+          out_beat_q.col[i].y1    <= round_sat(column_acc[i][1]);
           out_beat_q.col[i].erase <= acc_erase_q[i];
         end else begin
           out_beat_q.col[i] <= '0;

@@ -41,7 +41,8 @@ UNITS = {
         "filelist": "rtl/srdc_engine.f",
     },
     "eq2d": {
-        "files": ["srdc_eq2d.sv", "srdc_eq_bank.sv", "srdc_eq_ctrl.sv", "srdc_eq_fir.sv", "srdc_elastic_buf.sv"],
+        "files": ["srdc_eq2d.sv", "srdc_eq_bank.sv", "srdc_eq_ctrl.sv", "srdc_eq_fir.sv", "srdc_eq_fir_col.sv",
+                  "srdc_elastic_buf.sv"],
         "test": "sh dv/eq/run.sh",
         "filelist": "rtl/srdc_eq2d.f",
     },
