@@ -127,9 +127,9 @@ module srdc_eq_fir
   assign coef_sel = coef_i;
 
   // Multiply-accumulate of each column and track
+  logic tap_valid_q;
   logic prod_valid_q;
   logic sum1_valid_q;
-  logic sum2_valid_q;
   logic acc_valid_q;
   acc_t [ColsPerBeat-1:0][NumTracks-1:0] column_acc;
 
@@ -138,10 +138,9 @@ module srdc_eq_fir
       srdc_eq_fir_col u_mac (
           .clk_i    (clk_i),
           .rst_ni   (rst_ni),
-          .prod_en_i(win_valid_q),
+          .prod_en_i(tap_valid_q),
           .sum1_en_i(prod_valid_q),
-          .sum2_en_i(sum1_valid_q),
-          .acc_en_i (sum2_valid_q),
+          .acc_en_i (sum1_valid_q),
           .sample_i (tap_sample[i]),
           .coef_i   (coef_sel[t*TermsPerCol+:TermsPerCol]),
           .acc_o    (column_acc[i][t])
@@ -149,16 +148,16 @@ module srdc_eq_fir
     end
   end
 
-  // Erasure flags and beat data beside the adder stages
+  // Erasure flags and beat data beside the column stages
+  logic [ColsPerBeat-1:0] tap_erase_q;
+  logic tap_set_q;
+  eq_meta_t tap_meta_q;
   logic [ColsPerBeat-1:0] prod_erase_q;
   logic prod_set_q;
   eq_meta_t prod_meta_q;
   logic [ColsPerBeat-1:0] sum1_erase_q;
   logic sum1_set_q;
   eq_meta_t sum1_meta_q;
-  logic [ColsPerBeat-1:0] sum2_erase_q;
-  logic sum2_set_q;
-  eq_meta_t sum2_meta_q;
   logic [ColsPerBeat-1:0] acc_erase_q;
   logic acc_set_q;
   eq_meta_t acc_meta_q;
@@ -166,10 +165,15 @@ module srdc_eq_fir
   always_ff @(posedge clk_i) begin
     if (win_valid_q) begin
       for (int i = 0; i < ColsPerBeat; i++) begin
-        prod_erase_q[i] <= win_q[FirReach*ColsPerBeat+i].erase;
+        tap_erase_q[i] <= win_q[FirReach*ColsPerBeat+i].erase;
       end
-      prod_meta_q <= win_meta_q;
-      prod_set_q  <= win_set_q;
+      tap_meta_q <= win_meta_q;
+      tap_set_q  <= win_set_q;
+    end
+    if (tap_valid_q) begin
+      prod_erase_q <= tap_erase_q;
+      prod_meta_q  <= tap_meta_q;
+      prod_set_q   <= tap_set_q;
     end
     if (prod_valid_q) begin
       sum1_erase_q <= prod_erase_q;
@@ -177,33 +181,28 @@ module srdc_eq_fir
       sum1_set_q   <= prod_set_q;
     end
     if (sum1_valid_q) begin
-      sum2_erase_q <= sum1_erase_q;
-      sum2_meta_q  <= sum1_meta_q;
-      sum2_set_q   <= sum1_set_q;
-    end
-    if (sum2_valid_q) begin
-      acc_erase_q <= sum2_erase_q;
-      acc_meta_q  <= sum2_meta_q;
-      acc_set_q   <= sum2_set_q;
+      acc_erase_q <= sum1_erase_q;
+      acc_meta_q  <= sum1_meta_q;
+      acc_set_q   <= sum1_set_q;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      tap_valid_q  <= 1'b0;
       prod_valid_q <= 1'b0;
       sum1_valid_q <= 1'b0;
-      sum2_valid_q <= 1'b0;
       acc_valid_q  <= 1'b0;
     end else if (flush_i) begin
+      tap_valid_q  <= 1'b0;
       prod_valid_q <= 1'b0;
       sum1_valid_q <= 1'b0;
-      sum2_valid_q <= 1'b0;
       acc_valid_q  <= 1'b0;
     end else begin
-      prod_valid_q <= win_valid_q;
+      tap_valid_q  <= win_valid_q;
+      prod_valid_q <= tap_valid_q;
       sum1_valid_q <= prod_valid_q;
-      sum2_valid_q <= sum1_valid_q;
-      acc_valid_q  <= sum2_valid_q;
+      acc_valid_q  <= sum1_valid_q;
     end
   end
 

@@ -1,8 +1,9 @@
 // Multiply-accumulate of one output column and track of the equalizer FIR.
 //
-// The 24 tap products of both lanes are formed in one stage, and three stages of 3-input adds
-// reduce them to the column's sum. Each stage loads only when its enable is set. The enables come
-// from the valid pipeline in srdc_eq_fir, so every instance moves in step with its neighbours.
+// The column's 24 samples and coefficients are registered on the way in, so the multiplies start
+// from flops of this unit and never from a port. The products, a level of 3-input adds and the sum
+// of the eight group sums follow, one stage each, which keeps the latency that the FIR had with
+// three add levels. Each stage after the taps loads when its enable from srdc_eq_fir is set.
 module srdc_eq_fir_col
   import srdc_pkg::*;
   import srdc_eq_pkg::*;
@@ -11,7 +12,6 @@ module srdc_eq_fir_col
     input  logic                                       rst_ni,
     input  logic                                       prod_en_i,
     input  logic                                       sum1_en_i,
-    input  logic                                       sum2_en_i,
     input  logic                                       acc_en_i,
     // Term l * EqTaps + k is tap k of lane l
     input  logic        [TermsPerCol-1:0][SampleW-1:0] sample_i,
@@ -30,13 +30,23 @@ module srdc_eq_fir_col
   typedef logic signed [Sum2W-1:0] sum2_t;
   typedef logic signed [AccW-1:0] acc_t;
 
+  // Taps and coefficients. They load on every clock, which saves a mux per bit. Only the clock
+  // after a valid window loads products from them, so the other loads do no harm.
+  logic [TermsPerCol-1:0][SampleW-1:0] sample_q;
+  logic [TermsPerCol-1:0][  CoefW-1:0] coef_q;
+
+  always_ff @(posedge clk_i) begin
+    sample_q <= sample_i;
+    coef_q   <= coef_i;
+  end
+
   // Tap products
   prod_t [TermsPerCol-1:0] prod_q;
 
   always_ff @(posedge clk_i) begin
     if (prod_en_i) begin
       for (int m = 0; m < TermsPerCol; m++) begin
-        prod_q[m] <= prod_t'($signed(coef_i[m])) * prod_t'($signed(sample_i[m]));
+        prod_q[m] <= prod_t'($signed(coef_q[m])) * prod_t'($signed(sample_q[m]));
       end
     end
   end
@@ -52,11 +62,13 @@ module srdc_eq_fir_col
     end
   end
 
-  // Second level, 8 to 3
-  sum2_t [Sum2N-1:0] sum2_q;
+  // Last level, 8 to 3 to 1
+  acc_t acc_q;
 
   always_ff @(posedge clk_i) begin
-    if (sum2_en_i) begin
+    if (acc_en_i) begin
+      acc_t total;
+      total = '0;
       for (int g = 0; g < Sum2N; g++) begin
         sum2_t partial;
         partial = '0;
@@ -65,25 +77,16 @@ module srdc_eq_fir_col
             partial = partial + Sum2W'(sum1_q[m]);
           end
         end
-        sum2_q[g] <= partial;
+        total = total + AccW'(partial);
       end
-    end
-  end
-
-  // Last level, 3 to 1
-  acc_t acc_q;
-
-  always_ff @(posedge clk_i) begin
-    if (acc_en_i) begin
-      acc_q <= AccW'(sum2_q[0]) + AccW'(sum2_q[1]) + AccW'(sum2_q[2]);
+      acc_q <= total;
     end
   end
 
   assign acc_o = acc_q;
 
-  `SRDC_ASSERT_KNOWN(EnablesKnown, {prod_en_i, sum1_en_i, sum2_en_i, acc_en_i}, clk_i, rst_ni)
+  `SRDC_ASSERT_KNOWN(EnablesKnown, {prod_en_i, sum1_en_i, acc_en_i}, clk_i, rst_ni)
   `SRDC_ASSERT(Sum1FollowsProducts, sum1_en_i |-> $past(prod_en_i), clk_i, rst_ni)
-  `SRDC_ASSERT(Sum2FollowsSum1, sum2_en_i |-> $past(sum1_en_i), clk_i, rst_ni)
-  `SRDC_ASSERT(AccFollowsSum2, acc_en_i |-> $past(sum2_en_i), clk_i, rst_ni)
+  `SRDC_ASSERT(AccFollowsSum1, acc_en_i |-> $past(sum1_en_i), clk_i, rst_ni)
 
 endmodule
