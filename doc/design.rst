@@ -796,6 +796,20 @@ segment starts, the bank's targets and
 predictor taps are sent to the engine with the segment header, so a later
 table swap never reaches a segment in flight.
 
+The FIR (``srdc_eq_fir``) shifts the buffer beats into a window of five
+beats. For every output beat it hands each of its eight column and track
+pairs the 24 window samples and 24 coefficients that pair needs, and each
+pair has a multiply-accumulate unit of its own (``srdc_eq_fir_col``). The
+unit registers its samples and coefficients, forms the 24 products in the
+next stage, adds them in threes in the stage after and sums the eight group
+sums in the last one. The FIR keeps the valid and sideband pipelines beside
+those four stages and rounds and saturates each sum into the output beat, so
+a window beat leaves as an output beat five clocks later. We register the
+inputs inside the unit so that a unit laid out alone starts its multiplies
+from its own flops rather than from a port with 500 ps in front of it. That
+costs 432 flops in each unit. A column unit is small enough to be laid out
+alone, which the whole FIR is not.
+
 The FIR never multiplies with a table set directly. It uses the LMS working
 copy, which is loaded from the set at a sector's first segment and at every
 bank change, and otherwise carries on from one segment to the next, overlap
@@ -1559,9 +1573,13 @@ specification and 500 ps outside each port of a unit. Every unit meets
      - 18.6 ps
      - Timing loop's first-clock flag to the integrator
    * - ``srdc_eq_fir`` (``srdc_eq2d.f``)
-     - 138,900
-     - 18.3 ps
-     - Coefficient port to the tap products
+     - 146,000
+     - 555.5 ps
+     - Sample register to the tap products in a column unit
+   * - ``srdc_eq_fir_col`` (``srdc_eq2d.f``)
+     - 17,500
+     - 575.2 ps
+     - Coefficient register to the tap products
    * - ``srdc_ingress`` (``srdc_frontend.f``)
      - 8,300
      - 39.1 ps
@@ -1640,6 +1658,11 @@ control, ``y_next_o`` of each interpolator). Its error terms and its step
 then start from its own flops, and with the samples taken at its port the
 loop missed by 307.7 ps alone. Both copies of the configuration reset to
 ``CfgReset`` of ``srdc_fe_pkg``.
+
+The FIR's figures include its eight column units, which Yosys keeps as
+submodules. Its own logic is 5,200 cells, and its worst path of its own,
+from ``tok_valid_q`` to ``shift_valid_o``, keeps 850.8 ps. The
+``srdc_eq2d`` row was made before the FIR was split into column units.
 
 The engine runs a column through ten registers. The branch metrics take
 three (the errors against the 32 labels of each track, the products with
@@ -1729,8 +1752,8 @@ block. Slack is the worst at each corner, WC the slow and BC the fast one.
 The reassembly, output FIFO and SOVA runs were made before the ports were
 timed from a flop and have not been repeated, and their run time and peak
 memory were not recorded. The registers (40,900 cells after
-synthesis), the LMS (about 43,000), the FIR (138,900) and the front end
-(102,100) have not been laid out.
+synthesis), the LMS (about 43,000), the FIR (146,000, in eight column units
+of 17,500 each) and the front end (102,100) have not been laid out.
 
 The ingress (``make pnr PNR_BLOCKS=srdc_frontend.f:srdc_ingress:route``)
 goes through the whole flow with every net routed, its AFE input timed from
@@ -2169,6 +2192,9 @@ into compiling the testbench, which takes about ten minutes on its own.
      - ``smoke`` (1)
      - Bit-exact
      - 5 s
+
+The FIR's row was made before the FIR was split into column units and has
+not been repeated since.
 
 The twelve smaller units built and ran their three tests in 18 minutes with
 a peak of 3.8 GB. That build still had the DFG optimizer and compiled its C++
