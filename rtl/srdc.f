@@ -43,5 +43,6 @@ rtl/srdc_sova_obuf.sv
 rtl/srdc_sova.sv
 rtl/srdc_reassembly.sv
 rtl/srdc_out_fifo.sv
+rtl/srdc_dispatch.sv
 rtl/srdc_detector.sv
 rtl/srdc_top.sv

@@ -16,4 +16,5 @@ rtl/srdc_sova.sv
 rtl/srdc_engine_inbuf.sv
 rtl/srdc_reassembly.sv
 rtl/srdc_out_fifo.sv
+rtl/srdc_dispatch.sv
 rtl/srdc_detector.sv

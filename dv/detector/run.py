@@ -29,6 +29,7 @@ DETECTOR = [
     "rtl/srdc_sova_obuf.sv",
     "rtl/srdc_sova.sv",
     "rtl/srdc_engine_inbuf.sv",
+    "rtl/srdc_dispatch.sv",
     "rtl/srdc_detector.sv",
 ]
 BENCHES = {

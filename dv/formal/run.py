@@ -44,7 +44,7 @@ WRAPPERS = {
     "srdc_sequencer_formal": ["srdc_pkg.sv", "srdc_regs_pkg.sv", "srdc_fifo.sv", "srdc_ram_1p.sv",
                               "srdc_sector_counters.sv", "srdc_sequencer.sv"],
     "srdc_reassembly_formal": ["srdc_pkg.sv", "srdc_fifo.sv", "srdc_reassembly.sv"],
-    "srdc_detector_formal": ["srdc_pkg.sv", "srdc_fifo.sv", "srdc_detector.sv"],
+    "srdc_detector_formal": ["srdc_pkg.sv", "srdc_fifo.sv", "srdc_dispatch.sv", "srdc_detector.sv"],
 }
 
 # Port-only stand-ins that a wrapper reads in place of the units it leaves open

@@ -15,9 +15,9 @@ control_room: depth 12
 smtbmc yices
 
 [script]
-proof: read_slang -DSYNTHESIS -DFORMAL srdc_pkg.sv srdc_fifo.sv srdc_detector_stubs.sv srdc_detector.sv srdc_detector_formal.sv --top srdc_detector_formal
-control: read_slang -DSYNTHESIS -DFORMAL -DCONTROL srdc_pkg.sv srdc_fifo.sv srdc_detector_stubs.sv srdc_detector.sv srdc_detector_formal.sv --top srdc_detector_formal
-control_room: read_slang -DSYNTHESIS -DFORMAL -DCONTROL_ROOM srdc_pkg.sv srdc_fifo.sv srdc_detector_stubs.sv srdc_detector.sv srdc_detector_formal.sv --top srdc_detector_formal
+proof: read_slang -DSYNTHESIS -DFORMAL srdc_pkg.sv srdc_fifo.sv srdc_detector_stubs.sv srdc_dispatch.sv srdc_detector.sv srdc_detector_formal.sv --top srdc_detector_formal
+control: read_slang -DSYNTHESIS -DFORMAL -DCONTROL srdc_pkg.sv srdc_fifo.sv srdc_detector_stubs.sv srdc_dispatch.sv srdc_detector.sv srdc_detector_formal.sv --top srdc_detector_formal
+control_room: read_slang -DSYNTHESIS -DFORMAL -DCONTROL_ROOM srdc_pkg.sv srdc_fifo.sv srdc_detector_stubs.sv srdc_dispatch.sv srdc_detector.sv srdc_detector_formal.sv --top srdc_detector_formal
 prep -flatten -top srdc_detector_formal
 setundef -undriven -anyseq
 memory_map
@@ -27,6 +27,7 @@ opt -fast
 ../../rtl/srdc_pkg.sv
 ../../rtl/srdc_assert.svh
 ../../rtl/srdc_fifo.sv
+../../rtl/srdc_dispatch.sv
 ../../rtl/srdc_detector.sv
 ../../dv/formal/srdc_formal.svh
 ../../dv/formal/srdc_detector_stubs.sv

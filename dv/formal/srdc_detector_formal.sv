@@ -63,13 +63,23 @@ module srdc_detector_formal
 
   `FORMAL_START(clk_i, rst_ni)
 
-  // What the equalizer promises, as the detector's input assertions state it
+  // Dispatch state
   logic beat_empty, beat_data, beat_start;
+  logic hold_valid, hold_eos, hold_last, seg_close, seg_first, empty_held;
+  logic [$clog2(SegMaxCols + 1)-1:0] seg_cols;
 
-  assign beat_empty = u_det.beat_empty;
-  assign beat_data  = u_det.beat_data;
-  assign beat_start = u_det.beat_start;
+  assign beat_empty = u_det.u_dispatch.beat_empty;
+  assign beat_data  = u_det.u_dispatch.beat_data;
+  assign beat_start = u_det.u_dispatch.beat_start;
+  assign hold_valid = u_det.u_dispatch.hold_valid_q;
+  assign hold_eos   = u_det.u_dispatch.hold_eos_q;
+  assign hold_last  = u_det.u_dispatch.hold_last_q;
+  assign seg_close  = u_det.u_dispatch.seg_close;
+  assign seg_first  = u_det.u_dispatch.seg_first_q;
+  assign seg_cols   = u_det.u_dispatch.seg_cols_q;
+  assign empty_held = u_det.u_dispatch.empty_q;
 
+  // What the equalizer promises, as the dispatch's input assertions state it
   `FORMAL_ASSUME(EmptyIsOneBeat,
                  !beat_empty || (eq_beat_i.eos && eq_beat_i.last && eq_beat_i.ncol == '0), clk_i,
                  rst_ni)
@@ -77,17 +87,12 @@ module srdc_detector_formal
   `FORMAL_ASSUME(FullBeatsInsideStream,
                  !(beat_data && !eq_beat_i.eos) || 32'(eq_beat_i.ncol) == ColsPerBeat, clk_i,
                  rst_ni)
-  `FORMAL_ASSUME(NoStartInsideStream, !beat_start || !u_det.hold_valid_q || u_det.hold_eos_q,
+  `FORMAL_ASSUME(NoStartInsideStream, !beat_start || !hold_valid || hold_eos, clk_i, rst_ni)
+  `FORMAL_ASSUME(NoBeatOutsideStream, !(beat_data && !beat_start) || (hold_valid && !hold_eos),
                  clk_i, rst_ni)
-  `FORMAL_ASSUME(NoBeatOutsideStream,
-                 !(beat_data && !beat_start) || (u_det.hold_valid_q && !u_det.hold_eos_q), clk_i,
-                 rst_ni)
-  `FORMAL_ASSUME(NoEmptyInsideStream, !beat_empty || !u_det.hold_valid_q || u_det.hold_eos_q,
-                 clk_i, rst_ni)
-  `FORMAL_ASSUME(StreamFitsSegment, !u_det.hold_valid_q || 32'(u_det.seg_cols_q) <= SegMaxCols,
-                 clk_i, rst_ni)
-  `FORMAL_ASSUME(WarmupBeforeBody,
-                 !u_det.seg_close || u_det.seg_first_q || 32'(u_det.seg_cols_q) > SegWarmup, clk_i,
+  `FORMAL_ASSUME(NoEmptyInsideStream, !beat_empty || !hold_valid || hold_eos, clk_i, rst_ni)
+  `FORMAL_ASSUME(StreamFitsSegment, !hold_valid || 32'(seg_cols) <= SegMaxCols, clk_i, rst_ni)
+  `FORMAL_ASSUME(WarmupBeforeBody, !seg_close || seg_first || 32'(seg_cols) > SegWarmup, clk_i,
                  rst_ni)
   `FORMAL_ASSUME(SomeEngineHasRoom, !beat_start || u_det.hdr_full != '1, clk_i, rst_ni)
 
@@ -126,8 +131,8 @@ module srdc_detector_formal
   dispatch_t rec_in;
   logic rec_push, rec_open_q;
 
-  assign rec_in   = u_det.rec_in;
-  assign rec_push = u_det.rec_push;
+  assign rec_in   = u_det.u_dispatch.rec_in;
+  assign rec_push = u_det.u_dispatch.rec_push;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) rec_open_q <= 1'b0;
@@ -142,15 +147,14 @@ module srdc_detector_formal
   // inductive.
   logic close_held;
 
-  assign close_held = u_det.hold_valid_q && u_det.hold_eos_q;
+  assign close_held = hold_valid && hold_eos;
 
   `FORMAL_ASSERT(RecordsFollowStreams,
-                 close_held ? eq_open_q == !u_det.hold_last_q : rec_open_q == eq_open_q, clk_i,
+                 close_held ? eq_open_q == !hold_last : rec_open_q == eq_open_q, clk_i, rst_ni)
+  `FORMAL_ASSERT(EmptyRecordOutsideSector, !empty_held || (!rec_open_q && !eq_open_q), clk_i,
                  rst_ni)
-  `FORMAL_ASSERT(EmptyRecordOutsideSector, !u_det.empty_q || (!rec_open_q && !eq_open_q), clk_i,
-                 rst_ni)
-  `FORMAL_ASSERT(StreamHasColumns, !u_det.hold_valid_q || u_det.seg_cols_q != '0, clk_i, rst_ni)
-  `FORMAL_ASSERT(OneRecordPerClock, !(u_det.seg_close && u_det.empty_q), clk_i, rst_ni)
+  `FORMAL_ASSERT(StreamHasColumns, !hold_valid || seg_cols != '0, clk_i, rst_ni)
+  `FORMAL_ASSERT(OneRecordPerClock, !(seg_close && empty_held), clk_i, rst_ni)
 
   // The head of the record FIFO holds until popped, and every record in it has a body
   localparam int unsigned PtrW = $clog2(RecDepth);
@@ -164,15 +168,15 @@ module srdc_detector_formal
   logic bodies_ok;
   int unsigned wr_expected;
 
-  assign rec_valid = !u_det.rec_empty;
-  assign rec_head  = u_det.rec_head;
-  assign rec_pop   = u_det.u_rec_fifo.do_pop;
-  assign rec_count = u_det.u_rec_fifo.count_q;
-  assign rec_rd    = u_det.u_rec_fifo.rd_ptr_q;
-  assign rec_wr    = u_det.u_rec_fifo.wr_ptr_q;
+  assign rec_valid = !u_det.u_dispatch.rec_empty;
+  assign rec_head  = u_det.u_dispatch.rec_head;
+  assign rec_pop   = u_det.u_dispatch.u_rec_fifo.do_pop;
+  assign rec_count = u_det.u_dispatch.u_rec_fifo.count_q;
+  assign rec_rd    = u_det.u_dispatch.u_rec_fifo.rd_ptr_q;
+  assign rec_wr    = u_det.u_dispatch.u_rec_fifo.wr_ptr_q;
 
   always_comb begin
-    for (int i = 0; i < RecDepth; i++) rec_mem[i] = u_det.u_rec_fifo.mem_q[i];
+    for (int i = 0; i < RecDepth; i++) rec_mem[i] = u_det.u_dispatch.u_rec_fifo.mem_q[i];
   end
 
   always_comb begin
@@ -211,15 +215,15 @@ module srdc_detector_formal
   logic [CountW-1:0] claimed;
   int unsigned places;
 
-  assign claimed = u_det.claimed_q;
-  assign places  = 32'(rec_count) + 32'(unstarted_q) + 32'(u_det.hold_valid_q) + 32'(u_det.empty_q);
+  assign claimed = u_det.u_dispatch.claimed_q;
+  assign places  = 32'(rec_count) + 32'(unstarted_q) + 32'(hold_valid) + 32'(empty_held);
 
 `ifndef CONTROL_ROOM
   `FORMAL_ASSERT(RoomFollowsClaims, rec_room == (32'(claimed) < RecDepth), clk_i, rst_ni)
   `FORMAL_ASSERT(ClaimsCoverRecords, 32'(claimed) == places && 32'(claimed) <= RecDepth, clk_i,
                  rst_ni)
 `endif
-  `FORMAL_ASSERT(RecordFifoNoOverflow, !(u_det.rec_push && u_det.rec_full), clk_i, rst_ni)
+  `FORMAL_ASSERT(RecordFifoNoOverflow, !(rec_push && u_det.u_dispatch.rec_full), clk_i, rst_ni)
 
   `FORMAL_ASSERT(RecordPointers,
                  32'(rec_rd) < RecDepth && 32'(rec_wr) == wr_expected && 32'(rec_count) <= RecDepth,

@@ -31,7 +31,8 @@ UNITS = {
         "filelist": "rtl/srdc_sova.f",
     },
     "detector": {
-        "files": ["srdc_detector.sv", "srdc_engine_inbuf.sv", "srdc_reassembly.sv", "srdc_out_fifo.sv"],
+        "files": ["srdc_detector.sv", "srdc_dispatch.sv", "srdc_engine_inbuf.sv", "srdc_reassembly.sv",
+                  "srdc_out_fifo.sv"],
         "test": "python3 dv/detector/run.py",
         "filelist": "rtl/srdc_detector.f",
     },
