@@ -65,16 +65,24 @@ module srdc_dispatch
 
   // Engine with the fewest columns waiting, the lower one on a tie. An engine whose header FIFO is
   // full is passed over, which can only matter when short segments pile up.
+  // The pick drives the header push in the clock the loads arrive, so we compare engines 2 and 3
+  // with engines 0 and 1 alongside the pair compares and then only select the result.
   logic [NumEngines-1:0][LoadW-1:0] load_key;
+  logic [1:0][1:0] high_below_low;
   logic [EngineW-1:0] pick_low, pick_high, pick;
 
   always_comb begin
     for (int e = 0; e < NumEngines; e++) begin
       load_key[e] = hdr_full_i[e] ? '1 : load_i[e];
     end
+    for (int high = 0; high < 2; high++) begin
+      for (int low = 0; low < 2; low++) begin
+        high_below_low[high][low] = load_key[2+high] < load_key[low];
+      end
+    end
     pick_low  = (load_key[1] < load_key[0]) ? EngineW'(1) : EngineW'(0);
     pick_high = (load_key[3] < load_key[2]) ? EngineW'(3) : EngineW'(2);
-    pick      = (load_key[pick_high] < load_key[pick_low]) ? pick_high : pick_low;
+    pick      = high_below_low[pick_high[0]][pick_low[0]] ? pick_high : pick_low;
   end
 
   always_comb begin
