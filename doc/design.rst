@@ -1358,6 +1358,12 @@ Four engines at 1,024 useful steps out of 1,152 give 3.56 columns per clock
 against the 3.34 needed in dual-reader mode at 2.0 G columns per second with
 0.1% frequency offset.
 
+The dispatch (``srdc_dispatch``) picks the engine, writes the engines' input
+buffers and keeps the dispatch-order FIFO. ``srdc_detector`` holds no logic
+of its own. It only connects the dispatch, the four engines with their input
+buffers and soft-output units, the reassembly and the output FIFO, so each
+of them can be synthesized and laid out alone.
+
 Soft output and reassembly
 --------------------------
 
@@ -1419,7 +1425,7 @@ for a closing-beat place.
 The dispatch-order FIFO does not rely on that sizing. The equalizer claims a
 record place (``rec_claim_o``) in the clock it commits to a segment stream or
 an empty sector, and only while the detector shows one free
-(``rec_room_o``). The detector counts the claimed places and frees one with
+(``rec_room_o``). The dispatch counts the claimed places and frees one with
 every record the reassembly pops. Every record in the FIFO, every stream or
 empty sector on its way in and every claim whose first beat has not arrived
 holds a place, so the FIFO cannot overflow, and the detector proof shows this
@@ -1640,6 +1646,10 @@ specification and 500 ps outside each port of a unit. Every unit meets
      - 1,200
      - 265.6 ps
      - Status record input to the buffer read enable
+   * - ``srdc_dispatch`` (``srdc_detector.f``)
+     - 13,300
+     - 215.7 ps
+     - Engine load port to the header push
 
 Timing recovery (``srdc_timing``) holds no logic of its own. It connects
 six units that are each laid out alone: the control (``srdc_timing_ctrl``),
@@ -1676,6 +1686,14 @@ ACS stage, which Yosys drives through a chain of 15 buffers to every path
 metric and decision register (835 ps of the 1,612 ps). The resizer replaces
 that chain by a tree in placement. If the engine still misses after
 placement, the flag should be registered once per state group.
+
+The 48-entry record FIFO takes 12,100 of the dispatch's cells. The
+dispatch's worst path goes from the input buffers' loads through the engine
+pick to the header push in one clock, so it has only the 667 ps between the
+two port budgets. The pick therefore compares engines 2 and 3 with engines 0
+and 1 alongside the two pair compares and then only selects among the
+results. As a plain tree, with the second compare after the first, it missed
+by 70.6 ps.
 
 Layout
 ------

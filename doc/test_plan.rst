@@ -783,8 +783,8 @@ failed, undecided, missing or timed-out proof and on a control that passes.
    * - Every pushed segment record has a body, no empty-sector record is
        pushed between the segments of a sector, the head of the record FIFO
        holds until it is popped, and the record FIFO never overflows
-     - ``srdc_detector`` dispatch and record FIFO (48 entries), the other
-       units left open
+     - ``srdc_dispatch`` and its record FIFO (48 entries) inside
+       ``srdc_detector``, the other units left open
      - smtbmc yices
      - unbounded (2-induction)
      - proved
@@ -821,15 +821,15 @@ loses a TLAST within 7 clocks, and without the last dispatch assumption the
 reassembly control pushes an empty beat inside a packet at step 4.
 
 The detector proof shows the dispatcher's side of those three. It reads
-``srdc_detector`` with port-only stand-ins for the input buffers, engines,
-soft-output units, reassembly and output FIFO
+``srdc_detector`` and ``srdc_dispatch`` with port-only stand-ins for the
+input buffers, engines, soft-output units, reassembly and output FIFO
 (``dv/formal/srdc_detector_stubs.sv``), whose outputs the solver drives
-freely. It assumes the stream rules that the detector asserts on its input,
+freely. It assumes the stream rules that the dispatch asserts on its input,
 that the equalizer sends the segments of a sector back to back with no
 empty sector between them, and that it claims a record place, only while
 ``rec_room_o`` is high, before each stream or empty sector. The wrapper
 counts the claims whose first beat has not come, and the proof states that
-the detector's claim count equals the records in the FIFO plus the streams
+the dispatch's claim count equals the records in the FIFO plus the streams
 and empty sectors on their way in plus those claims, which gives the
 overflow bound. The head property follows from the record FIFO's pointers,
 which the proof also states. Its control drops the back-to-back rule and
