@@ -191,6 +191,7 @@ module srdc_eq2d
       clk_i, rst_ni)
 
   // Segment streams leave in sector and segment order
+`ifndef SYNTHESIS
   logic sector_open_q;
   logic [TagW-1:0] sector_tag_q;
   logic [SegIdxW-1:0] last_seg_q;
@@ -224,5 +225,7 @@ module srdc_eq2d
       (eq_valid_o && eq_beat_o.sos && !eq_hdr_o.first && !eq_hdr_o.empty) |-> (sector_open_q && eq_hdr_o.tag == sector_tag_q && eq_hdr_o.seg_idx == last_seg_q + 1'b1),
       clk_i, rst_ni)
   `SRDC_ASSERT(LastClosesSector, (eq_valid_o && eq_beat_o.last) |-> eq_beat_o.eos, clk_i, rst_ni)
+
+`endif
 
 endmodule
