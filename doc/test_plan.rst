@@ -84,9 +84,11 @@ Unit testbenches
    * - Sequencer and registers
      - ``make test-seqregs``
      - Every register's reset value and access, unmapped and refused
-       accesses, table ports, swaps and busy copies, full queue, late
-       descriptors, a gate held past a ``last`` sector, abandoned reads,
-       gate edges on deciding clocks, no free slot, the shortest sector,
+       accesses, table ports (a threshold word read over APB and over the
+       estimator port right behind its write, also after the write waited
+       for the port), swaps and busy copies, full queue, late descriptors, a
+       gate held past a ``last`` sector, abandoned reads, gate edges on
+       deciding clocks, no free slot, the shortest sector,
        full status FIFO, 40 sectors behind a held output (the descriptor port
        closes at 32 in flight, with and without a datapath reset), datapath
        resets with and without an open packet and with every slot live,

@@ -193,6 +193,57 @@ task automatic test_tables();
   join
   if (last_waits < 2) fail("APB table write did not wait for the threshold port");
   rd_expect(AddrThr + 16'h80, 32'h0000_5678);
+
+  // Write then read of one threshold word, back to back
+  wr(AddrThr + 16'h08, 32'h1357_9BDF);
+  rd_expect(AddrThr + 16'h08, 32'h1357_9BDF);
+  expect_eq("read behind a threshold write, wait states", last_waits, 0);
+
+  // The estimator reads the word in the access phase of its write
+  fork
+    begin
+      wr(AddrThr + 16'h0C, 32'h2468_ACE0);
+    end
+    begin
+      tick();
+      thr_req  = 1;
+      thr_copy = 1;
+      thr_addr = 6'd3;
+      tick();
+      thr_req = 0;
+      expect_eq("thr port read in the access phase of its write", thr_rdata, 32'h2468_ACE0);
+    end
+  join
+  expect_eq("threshold write under a port read, wait states", last_waits, 0);
+  rd_expect(AddrThr + 16'h0C, 32'h2468_ACE0);
+
+  // A write that waited for the port, then the estimator and APB read the word right behind it
+  fork
+    begin
+      wr(AddrThr + 16'h10, 32'h0F1E_2D3C);
+    end
+    begin
+      thr_req  = 1;
+      thr_copy = 1;
+      thr_addr = 6'd40;
+      tick(2);
+      thr_req = 0;
+      tick();
+      thr_req  = 1;
+      thr_addr = 6'd4;
+      tick();
+      thr_req = 0;
+      expect_eq("thr port read behind a write that waited", thr_rdata, 32'h0F1E_2D3C);
+    end
+  join
+  expect_eq("threshold write behind two port reads, wait states", last_waits, 2);
+  rd_expect(AddrThr + 16'h10, 32'h0F1E_2D3C);
+  thr_req  = 1;
+  thr_copy = 1;
+  thr_addr = 6'd4;
+  tick();
+  thr_req = 0;
+  expect_eq("thr port read of the stored word", thr_rdata, 32'h0F1E_2D3C);
 endtask
 
 // Sector with the gate raised for one read of the given descriptors, then lowered
