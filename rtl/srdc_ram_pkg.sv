@@ -2,7 +2,7 @@
 package srdc_ram_pkg;
 
   // Arrays up to this size stay in flops
-  localparam int unsigned MaxFlopBits = 4096;
+  localparam int unsigned MaxFlopBits = 2048;
 
   typedef enum logic {
     MacroRam,

@@ -1,7 +1,8 @@
 // APB4 register block with the status FIFO and the two swapped tables.
 // An access takes effect at the end of its setup phase, so registers answer with no wait
-// state. Table accesses share one RAM port per table with their datapath reader, which always
-// wins, and wait in the access phase while it holds the port.
+// state. A table access waits in the access phase while the table's datapath reader asks for
+// the port, because the reader always wins. Threshold table writes are registered and reach
+// the RAM one clock later, which is still before any APB read can follow.
 module srdc_regs
   import srdc_pkg::*;
   import srdc_regs_pkg::*;
@@ -64,8 +65,8 @@ module srdc_regs
   logic reg_hit, reg_ro;
   logic [ApbDataW-1:0] reg_rdata;
   logic strobe_ok, refuse, error;
-  logic table_ok;
-  logic port_free;
+  logic table_write_ok, table_ok;
+  logic port_free, table_go;
   logic pready_d, pready_q;
   logic pslverr_d, pslverr_q;
   logic [ApbDataW-1:0] prdata_d, prdata_q;
@@ -100,10 +101,14 @@ module srdc_regs
   logic bank_ram_req, bank_ram_we;
   logic [BankRamAddrW-1:0] bank_ram_addr;
   logic [ApbDataW-1:0] bank_ram_rdata;
-  logic thr_ram_req, thr_ram_we;
-  logic [ThrRamAddrW-1:0] thr_ram_addr;
+  logic thr_ram_re;
+  logic [ThrRamAddrW-1:0] thr_ram_raddr;
   logic [ApbDataW-1:0] thr_ram_rdata;
-  logic apb_bank_req, apb_thr_req;
+  logic apb_bank_req, apb_thr_read;
+  logic thr_write_d, thr_write_q;
+  logic [ThrRamAddrW-1:0] thr_waddr_q;
+  logic [ApbDataW-1:0] thr_wdata_q;
+  logic thr_hit, thr_forward_q;
 
   assign setup = psel_i && !penable_i && (apb_state_q == ApbIdle);
   assign reg_addr = {paddr_i[ApbAddrW-1:2], 2'b00};
@@ -113,6 +118,7 @@ module srdc_regs
   assign strobe_ok = !pwrite_i || (pstrb_i == 4'hF);
 
   // Shadow writes are refused while a swap is pending or the old copy is still referenced
+  assign table_write_ok = strobe_ok && !pending_q && !copy_busy_i;
   assign refuse = pwrite_i && is_table && (pending_q || copy_busy_i);
 
   // Register read mux
@@ -171,11 +177,16 @@ module srdc_regs
 
   assign is_reg = reg_hit && !is_table;
   assign error = !(is_reg || is_table) || !strobe_ok || (pwrite_i && is_reg && reg_ro) || refuse;
-  assign table_ok = setup && is_table && !error;
+  assign table_ok = is_table && (!pwrite_i || table_write_ok);
 
   // The datapath reader owns the table port in any clock it asks for it
   assign port_free = is_bank ? !bank_req_i : !thr_req_i;
   assign take = (setup && !(table_ok && !port_free)) || (apb_state_q == ApbWait && port_free);
+
+  // Table access in this clock. A waiting access passed its checks in its setup phase, and
+  // nothing that refuses a shadow write can change while it waits.
+  assign table_go = (setup && table_ok) || (apb_state_q == ApbWait);
+
   assign reg_write = setup && is_reg && pwrite_i && !error;
   assign reg_read = setup && is_reg && !pwrite_i && !error;
 
@@ -215,8 +226,9 @@ module srdc_regs
     endcase
   end
 
-  assign apb_bank_req = is_bank && !error && take && (setup || apb_state_q == ApbWait);
-  assign apb_thr_req  = is_thr && !error && take && (setup || apb_state_q == ApbWait);
+  assign apb_bank_req = is_bank && !bank_req_i && table_go;
+  assign apb_thr_read = is_thr && !thr_req_i && table_go && !pwrite_i;
+  assign thr_write_d  = is_thr && !thr_req_i && table_go && pwrite_i;
 
   // Register writes
   always_comb begin
@@ -379,21 +391,41 @@ module srdc_regs
 
   // Offset threshold table
   assign thr_gnt_o = thr_req_i;
-  assign thr_ram_req = thr_req_i || apb_thr_req;
-  assign thr_ram_we = !thr_req_i && pwrite_i;
-  assign thr_ram_addr = thr_req_i ? {thr_copy_i, thr_addr_i} : {!active_q, paddr_i[2+:ThrAddrW]};
-  assign thr_rdata_o = thr_ram_rdata;
+  assign thr_ram_raddr = thr_req_i ? {thr_copy_i, thr_addr_i} : {!active_q, paddr_i[2+:ThrAddrW]};
 
-  srdc_ram_1p #(
+  // A reader read of the word being written takes the write data instead, as the write took
+  // effect at the APB edge before. The RAM read is skipped, since it would be undefined.
+  assign thr_hit = thr_write_q && ({thr_copy_i, thr_addr_i} == thr_waddr_q);
+  assign thr_ram_re = (thr_req_i && !thr_hit) || apb_thr_read;
+  assign thr_rdata_o = thr_forward_q ? thr_wdata_q : thr_ram_rdata;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      thr_write_q   <= 1'b0;
+      thr_waddr_q   <= '0;
+      thr_wdata_q   <= '0;
+      thr_forward_q <= 1'b0;
+    end else begin
+      thr_write_q   <= thr_write_d;
+      thr_forward_q <= thr_req_i && thr_hit;
+      if (thr_write_d) begin
+        thr_waddr_q <= {!active_q, paddr_i[2+:ThrAddrW]};
+        thr_wdata_q <= pwdata_i;
+      end
+    end
+  end
+
+  srdc_ram_1r1w #(
       .Depth(2 * ThrCopyWords),
       .Width(ApbDataW)
   ) u_thr_ram (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .req_i(thr_ram_req),
-      .we_i(thr_ram_we),
-      .addr_i(thr_ram_addr),
-      .wdata_i(pwdata_i),
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (thr_write_q),
+      .waddr_i(thr_waddr_q),
+      .wdata_i(thr_wdata_q),
+      .re_i   (thr_ram_re),
+      .raddr_i(thr_ram_raddr),
       .rdata_o(thr_ram_rdata)
   );
 
@@ -467,12 +499,12 @@ module srdc_regs
   `SRDC_ASSERT(ReadyOnlyInAccess, pready_o |-> psel_i && penable_i, clk_i, rst_ni)
 
   // Tables and status FIFO
-  `SRDC_ASSERT(
-      NoTableWriteWhenRefused,
-      (bank_ram_we && bank_ram_req) || (thr_ram_we && thr_ram_req) |-> !pending_q && !copy_busy_i,
-      clk_i, rst_ni)
-  `SRDC_ASSERT(ShadowOnlyForApb, apb_bank_req || apb_thr_req |-> !bank_req_i || !is_bank, clk_i,
+  `SRDC_ASSERT(NoTableWriteWhenRefused,
+               (bank_ram_we && bank_ram_req) || thr_write_d |-> !pending_q && !copy_busy_i, clk_i,
                rst_ni)
+  `SRDC_ASSERT(WaitKeepsChecks, apb_state_q == ApbWait |-> table_ok && !pslverr_q, clk_i, rst_ni)
+  `SRDC_ASSERT(ThrWriteToShadow, thr_write_q |-> thr_waddr_q[ThrAddrW] != active_q, clk_i, rst_ni)
+  `SRDC_ASSERT(ThrWriteBeforeNextAccess, thr_write_q |-> apb_state_q == ApbDone, clk_i, rst_ni)
   `SRDC_ASSERT(DropOnlyWhenFull, stat_drop |-> stat_full, clk_i, rst_ni)
   `SRDC_ASSERT(SwapOnlyWhenPending, swap_take_i |-> pending_q, clk_i, rst_ni)
 

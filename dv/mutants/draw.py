@@ -19,7 +19,8 @@ COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test
 
 # Unit files, the test that owns them and the file list used to check that a mutant builds
 SEQREGS_FILES = ["rtl/srdc_pkg.sv", "rtl/srdc_regs_pkg.sv", "rtl/srdc_fifo.sv", "rtl/srdc_ram_1p.sv",
-                 "rtl/srdc_sector_counters.sv", "rtl/srdc_sequencer.sv", "rtl/srdc_regs.sv"]
+                 "rtl/srdc_ram_1r1w.sv", "rtl/srdc_sector_counters.sv", "rtl/srdc_sequencer.sv",
+                 "rtl/srdc_regs.sv"]
 # The reassembly and output FIFO bench of dv/detector/run.py, without the engines
 OUTPATH_TESTS = ["steady", "short", "edges", "fast_engines", "stalls", "stall_short", "reserve", "flush_idle",
                  "flush_busy", "flush_stalled", "flush_first_beat", "flush_mid_packet", "flush_mid_stall",

@@ -14,7 +14,7 @@ verilator --binary --timing --assert $coverage -j 2 --x-assign unique --x-initia
   -I"$root/rtl" -I"$root/dv/seqregs" --Mdir "$build/obj" --top-module srdc_seqregs_tb \
   -o srdc_seqregs_tb \
   "$root/rtl/srdc_pkg.sv" "$root/rtl/srdc_regs_pkg.sv" "$root/rtl/srdc_fifo.sv" \
-  "$root/rtl/srdc_ram_1p.sv" "$root/rtl/srdc_sector_counters.sv" \
+  "$root/rtl/srdc_ram_1p.sv" "$root/rtl/srdc_ram_1r1w.sv" "$root/rtl/srdc_sector_counters.sv" \
   "$root/rtl/srdc_sequencer.sv" "$root/rtl/srdc_regs.sv" \
   "$root/dv/seqregs/srdc_seqregs_tb.sv" > "$build/build.log" 2>&1 || { cat "$build/build.log"; exit 1; }
 data=""
