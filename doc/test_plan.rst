@@ -1098,7 +1098,7 @@ each feature.
      - ``asperity_r0`` of ``dv/timing/run_timing.py`` (model mismatch)
    * - M71
      - ``srdc_regs.sv``, the clear of ``CNT_STAT_LOST``
-     - ``&&`` becomes ``||``, so any register write, and any clock with the
+     - ``&&`` becomes ``||``, so any full-word write, and any clock with the
        counter's address on ``paddr_i``, clears it
      - ``counter_hold`` of ``dv/seqregs/run.sh`` (the second read returns 0)
 

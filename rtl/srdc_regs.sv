@@ -187,8 +187,10 @@ module srdc_regs
   // nothing that refuses a shadow write can change while it waits.
   assign table_go = (setup && table_ok) || (apb_state_q == ApbWait);
 
-  assign reg_write = setup && is_reg && pwrite_i && !error;
-  assign reg_read = setup && is_reg && !pwrite_i && !error;
+  // Register writes and reads leave out the table and map checks. The case below only acts on
+  // mapped registers, and read-only ones have no write branch.
+  assign reg_write = setup && pwrite_i && strobe_ok;
+  assign reg_read = setup && !pwrite_i;
 
   always_comb begin
     apb_state_d = apb_state_q;
@@ -207,7 +209,7 @@ module srdc_regs
             apb_state_d = ApbWait;
           end
           pslverr_d  = error;
-          prdata_d   = (pwrite_i || error) ? '0 : reg_rdata;
+          prdata_d   = pwrite_i ? '0 : reg_rdata;
           table_rd_d = table_ok && !pwrite_i;
           bank_rd_d  = is_bank;
         end
@@ -329,12 +331,13 @@ module srdc_regs
     int_status_d = int_status_d | int_set;
   end
 
-  // Global counters, cleared by a write, saturating
+  // Global counters, cleared by a write, saturating. The clear selects last, so the address
+  // decode stays out of the adder.
   function automatic logic [GlobalCntW-1:0] count_up(logic [GlobalCntW-1:0] value,
                                                      logic [GlobalCntW-1:0] step, logic clear);
-    logic [GlobalCntW-1:0] base;
-    base = clear ? '0 : value;
-    return (base > GlobalCntMax - step) ? GlobalCntMax : base + step;
+    logic [GlobalCntW-1:0] sum;
+    sum = (value > GlobalCntMax - step) ? GlobalCntMax : value + step;
+    return clear ? step : sum;
   endfunction
 
   always_comb begin
