@@ -1472,17 +1472,23 @@ Memories
      - 1
      - 1,024 x 32
      - ``srdc_ram_1p``
+   * - Offset threshold table, active and shadow
+     - 1
+     - 128 x 32
+     - ``srdc_ram_1r1w``
 
 Simulation and lint use the flop array of each wrapper. Synthesis defines
-``SRDC_ASAP7_MACROS``, and a wrapper of more than 4,096 bits is then tiled from
+``SRDC_ASAP7_MACROS``, and a wrapper of more than 2,048 bits is then tiled from
 ASAP7 macros, single-port ``fakeram7`` behind ``srdc_ram_1p`` and one-read
 one-write ``fakeregfile`` behind ``srdc_ram_1r1w``. The macro sizes, their
 placed cost and the choice of the cheapest tiling are in ``srdc_ram_pkg``,
 which both wrappers import. Elaborating ``srdc_top`` this way in Yosys gives
 16 ``fakeram7_64x256`` tiles for the survivor banks, four ``fakeram7_256x32``
-for the bank table, and 39 ``fakeregfile_128x64`` for the engine input
-buffers (24), the engine output buffers (8), the output FIFO (6) and the
-equalizer's elastic buffer (1).
+for the bank table, and 40 ``fakeregfile_128x64`` for the engine input
+buffers (24), the engine output buffers (8), the output FIFO (6), the
+equalizer's elastic buffer (1) and the threshold table (1). The threshold
+table is the only wrapper between 2,048 and 4,096 bits. In flops it took
+20,500 of the register block's 40,900 synthesized cells.
 
 Synthesis
 ---------
@@ -1635,9 +1641,9 @@ specification and 500 ps outside each port of a unit. Every unit meets
      - 358.9 ps
      - ``read_gate_i`` to ``swap_take_o``
    * - ``srdc_regs`` (``srdc_seqregs.f``)
-     - 41,700
-     - 273.1 ps
-     - APB4 address to the threshold table read
+     - 20,600
+     - 510.5 ps
+     - APB4 address to the status FIFO read pointer
    * - ``srdc_out_fifo`` (``srdc_detector.f``)
      - 2,600
      - 692.3 ps
@@ -1694,6 +1700,18 @@ two port budgets. The pick therefore compares engines 2 and 3 with engines 0
 and 1 alongside the two pair compares and then only selects among the
 results. As a plain tree, with the second compare after the first, it missed
 by 70.6 ps.
+
+The register block writes the threshold table one clock after the APB write
+takes the port (its setup edge when the estimator does not ask), from a
+register that holds the RAM address, the word and the enable. The address
+decode then ends at that register, and no longer fans out to the table's
+write enables. An APB read cannot reach the RAM before the write, because the
+next setup phase ends two clocks after the take at the earliest. A read by the offset estimator in the clock between takes the word
+from the register instead of the RAM, so both ports see the write at the edge
+where the interface specification puts it. Register writes are decoded from
+the address and strobes alone, because a write that the map refuses has no
+register to change, and the global counters apply their clear after the
+saturating add.
 
 Layout
 ------
@@ -1769,7 +1787,7 @@ Each table below comes from ``make pnr`` with ``PNR_BLOCKS`` set to that one
 block. Slack is the worst at each corner, WC the slow and BC the fast one.
 The reassembly, output FIFO and SOVA runs were made before the ports were
 timed from a flop and have not been repeated, and their run time and peak
-memory were not recorded. The registers (40,900 cells after
+memory were not recorded. The registers (20,600 cells after
 synthesis), the LMS (about 43,000), the FIR (146,000, in eight column units
 of 17,500 each) and the front end (102,100) have not been laid out.
 
@@ -2049,7 +2067,10 @@ sequencer, the sector counters and the estimator are for the RTL of this
 release, and the row of timing recovery is for its RTL before it was split
 into units. The other rows are for the RTL before the detector's
 structural bounds and the counted extent of a missed sector, which changed
-the detector, the engine, the SOVA and the equalizer control among them. The whole netlist
+the detector, the engine, the SOVA and the equalizer control among them. The
+registers' row is also from before the threshold table moved into a RAM
+macro. The netlist of the current registers (20,583 cells) passes the reset
+check but has not run the top-level test. The whole netlist
 (1.24 M cells) is far too slow for either, so ``make gl``
 (``dv/gl/run_gate_top.py``) checks it unit by unit. Each unit is synthesized
 alone with the flow's synthesis step from ``syn/config.mk``, as ``make synth
