@@ -44,7 +44,7 @@ UNITS = {
     },
     "eq2d": {
         "files": ["srdc_eq2d.sv", "srdc_eq_bank.sv", "srdc_eq_ctrl.sv", "srdc_eq_fir.sv", "srdc_eq_fir_col.sv",
-                  "srdc_elastic_buf.sv"],
+                  "srdc_eq_fir_window.sv", "srdc_eq_fir_out.sv", "srdc_elastic_buf.sv"],
         "test": "sh dv/eq/run.sh",
         "filelist": "rtl/srdc_eq2d.f",
     },
