@@ -796,19 +796,22 @@ segment starts, the bank's targets and
 predictor taps are sent to the engine with the segment header, so a later
 table swap never reaches a segment in flight.
 
-The FIR (``srdc_eq_fir``) shifts the buffer beats into a window of five
-beats. For every output beat it hands each of its eight column and track
-pairs the 24 window samples and 24 coefficients that pair needs, and each
-pair has a multiply-accumulate unit of its own (``srdc_eq_fir_col``). The
-unit registers its samples and coefficients, forms the 24 products in the
-next stage, adds them in threes in the stage after and sums the eight group
-sums in the last one. The FIR keeps the valid and sideband pipelines beside
-those four stages and rounds and saturates each sum into the output beat, so
-a window beat leaves as an output beat five clocks later. We register the
-inputs inside the unit so that a unit laid out alone starts its multiplies
+The FIR (``srdc_eq_fir``) is too large to be laid out whole, so it holds no
+logic of its own and connects ten units that can each be laid out alone.
+The window unit (``srdc_eq_fir_window``) shifts the buffer beats into a window of five
+beats. For every output beat each of the eight column and track pairs takes
+the 24 window samples and 24 coefficients it needs into a multiply-accumulate
+unit of its own (``srdc_eq_fir_col``). That unit registers its samples and
+coefficients, forms the 24 products in the next stage, adds them in threes
+in the stage after and sums the eight group sums in the last one. The
+output unit (``srdc_eq_fir_out``) runs the valid and sideband pipelines
+beside those four stages, drives the column units' stage enables from them,
+and rounds and saturates each sum into the output beat. A window beat
+therefore leaves as an output beat five clocks later. We register the inputs
+inside the column unit so that a unit laid out alone starts its multiplies
 from its own flops rather than from a port with 500 ps in front of it. That
-costs 432 flops in each unit. A column unit is small enough to be laid out
-alone, which the whole FIR is not.
+costs 432 flops in each unit. The output unit rounds the sums straight from
+its port, because the column units' sums are flops.
 
 The FIR never multiplies with a table set directly. It uses the LMS working
 copy, which is loaded from the set at a sector's first segment and at every
@@ -1585,13 +1588,21 @@ specification and 500 ps outside each port of a unit. Every unit meets
      - 18.6 ps
      - Timing loop's first-clock flag to the integrator
    * - ``srdc_eq_fir`` (``srdc_eq2d.f``)
-     - 146,000
-     - 555.5 ps
-     - Sample register to the tap products in a column unit
+     - 145,500
+     - 575.2 ps
+     - Coefficient register to the tap products in a column unit
+   * - ``srdc_eq_fir_window`` (``srdc_eq2d.f``)
+     - 3,100
+     - 871.4 ps
+     - ``tok_valid_q`` to ``shift_valid_o``
    * - ``srdc_eq_fir_col`` (``srdc_eq2d.f``)
      - 17,500
      - 575.2 ps
      - Coefficient register to the tap products
+   * - ``srdc_eq_fir_out`` (``srdc_eq2d.f``)
+     - 2,900
+     - 872.7 ps
+     - Column sum port to the output beat
    * - ``srdc_ingress`` (``srdc_frontend.f``)
      - 8,300
      - 39.1 ps
@@ -1675,10 +1686,11 @@ then start from its own flops, and with the samples taken at its port the
 loop missed by 307.7 ps alone. Both copies of the configuration reset to
 ``CfgReset`` of ``srdc_fe_pkg``.
 
-The FIR's figures include its eight column units, which Yosys keeps as
-submodules. Its own logic is 5,200 cells, and its worst path of its own,
-from ``tok_valid_q`` to ``shift_valid_o``, keeps 850.8 ps. The
-``srdc_eq2d`` row was made before the FIR was split into column units.
+The FIR's figures include all ten of its units. Yosys keeps the column
+units and the output unit as submodules and flattens the window unit into
+the FIR (2,300 cells), because the window's size estimate falls below the
+keep threshold. The ``srdc_eq2d`` row was made before the FIR was split into
+units.
 
 The engine runs a column through ten registers. The branch metrics take
 three (the errors against the 32 labels of each track, the products with
