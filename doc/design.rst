@@ -798,10 +798,10 @@ table swap never reaches a segment in flight.
 
 The FIR (``srdc_eq_fir``) is too large to be laid out whole, so it holds no
 logic of its own and connects ten units that can each be laid out alone.
-The window unit (``srdc_eq_fir_window``) shifts the buffer beats into a window of five
-beats. For every output beat each of the eight column and track pairs takes
-the 24 window samples and 24 coefficients it needs into a multiply-accumulate
-unit of its own (``srdc_eq_fir_col``). That unit registers its samples and
+The window unit (``srdc_eq_fir_window``) shifts the buffer beats into a
+window of five beats. For every output beat each of the eight column and
+track pairs takes the 24 window samples and 24 coefficients it needs into a
+multiply-accumulate unit of its own (``srdc_eq_fir_col``). That unit registers its samples and
 coefficients, forms the 24 products in the next stage, adds them in threes
 in the stage after and sums the eight group sums in the last one. The
 output unit (``srdc_eq_fir_out``) runs the valid and sideband pipelines
