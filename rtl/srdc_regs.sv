@@ -38,6 +38,7 @@ module srdc_regs
 
     input logic [OvfColsW-1:0] overflow_cols_i,
     input logic                overrun_i,
+    input logic                obuf_overrun_i,
     input logic                eb_lost_i,
 
     input  logic                 bank_req_i,
@@ -343,7 +344,8 @@ module srdc_regs
   always_comb begin
     ovf_cols_d =
         count_up(ovf_cols_q, GlobalCntW'(overflow_cols_i), reg_write && reg_addr == RegCntOvfCols);
-    overrun_d = count_up(overrun_q, GlobalCntW'(overrun_i), reg_write && reg_addr == RegCntOverrun);
+    overrun_d = count_up(overrun_q, GlobalCntW'(overrun_i || obuf_overrun_i),
+                         reg_write && reg_addr == RegCntOverrun);
     stat_lost_d =
         count_up(stat_lost_q, GlobalCntW'(stat_drop), reg_write && reg_addr == RegCntStatLost);
     eb_lost_d = count_up(eb_lost_q, GlobalCntW'(eb_lost_i), reg_write && reg_addr == RegCntEbLost);

@@ -179,6 +179,7 @@ module srdc_seqregs_tb;
       .stat_rec_i(stat_rec),
       .overflow_cols_i(overflow_cols),
       .overrun_i(overrun),
+      .obuf_overrun_i(1'b0),
       .eb_lost_i(eb_lost),
       .bank_req_i(bank_req),
       .bank_copy_i(bank_copy),
