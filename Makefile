@@ -96,14 +96,25 @@ synth:
 
 # Layout of each block, one at a time, outside CI. Each entry is file list,
 # top and the last stage: route, or grt or cts for a block too large to route
-# here.
+# here. Every unit with logic of its own is laid out alone. The parents above
+# them hold only instances and wiring.
 # A grt block is timed inside the global-route step, because its parasitics
 # come from the router's live guides.
-PNR_BLOCKS ?= srdc_frontend.f:srdc_ingress:route srdc_detector.f:srdc_reassembly:route \
-	srdc_detector.f:srdc_out_fifo:route srdc_sova.f:srdc_sova:route \
-	srdc_seqregs.f:srdc_sequencer:route srdc_offset_est.f:srdc_offset_est:route \
-	srdc_seqregs.f:srdc_regs:route srdc_eq2d.f:srdc_eq_lms:route \
-	srdc_engine.f:srdc_engine:grt srdc_eq2d.f:srdc_eq_fir:grt srdc_frontend.f:srdc_frontend:grt
+PNR_BLOCKS ?= \
+	srdc_frontend.f:srdc_ingress:route srdc_frontend.f:srdc_timing_ctrl:route \
+	srdc_frontend.f:srdc_nco:route srdc_frontend.f:srdc_interp:route \
+	srdc_frontend.f:srdc_timing_loop:route srdc_frontend.f:srdc_sync_search:route \
+	srdc_frontend.f:srdc_col_assembly:route srdc_offset_est.f:srdc_offset_est:route \
+	srdc_eq2d.f:srdc_elastic_buf:route srdc_eq2d.f:srdc_eq_ctrl:route \
+	srdc_eq2d.f:srdc_eq_bank:route srdc_eq2d.f:srdc_eq_fir_window:route \
+	srdc_eq2d.f:srdc_eq_fir_col:route srdc_eq2d.f:srdc_eq_fir_out:route \
+	srdc_eq2d.f:srdc_eq_lms:route srdc_detector.f:srdc_dispatch:route \
+	srdc_detector.f:srdc_engine_inbuf:route srdc_engine.f:srdc_engine_ctl:route \
+	srdc_engine.f:srdc_engine_bm:route srdc_engine.f:srdc_engine_cand:route \
+	srdc_engine.f:srdc_engine_acs:route srdc_engine.f:srdc_engine_best:route \
+	srdc_sova.f:srdc_sova:route srdc_detector.f:srdc_reassembly:route \
+	srdc_detector.f:srdc_out_fifo:route srdc_seqregs.f:srdc_sequencer:route \
+	srdc_seqregs.f:srdc_regs:route
 PNR_CORES ?= 3
 PNR_FLOW = env TERM=xterm $(MAKE) -C build/pnr -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(PNR_CORES)
