@@ -36,6 +36,9 @@ SRDC_UTILIZATION_srdc_out_fifo = 30
 # At 40% the SOVA's four 256-bit survivor macros leave global routing
 # congested around their pins.
 SRDC_UTILIZATION_srdc_sova = 25
+# The FIR's window unit has about 1,660 ports for 3,000 cells, which do not
+# fit along the edge of a 40% core.
+SRDC_UTILIZATION_srdc_eq_fir_window = 30
 export CORE_UTILIZATION = $(or $(SRDC_UTILIZATION_$(SRDC_TOP)),40)
 
 # The output FIFO's macros fill the top of the core edge to edge with their
