@@ -118,10 +118,10 @@ module srdc_engine
   end
 
   // Add compare select
-  logic [PmW-1:0] pm  [NumStates];
-  logic [    1:0] dec [NumStates];
-  logic [    1:0] rdec[NumStates];
-  logic [DmW-1:0] dm  [NumStates];
+  logic [PmW-1:0] pm      [NumStates];
+  logic [    1:0] dec     [NumStates];
+  logic [PmW-1:0] cand    [NumStates] [NumChoices];
+  logic [    1:0] acs_rdec[NumStates];
 
   srdc_engine_acs u_acs (
       .clk_i       (clk_i),
@@ -135,10 +135,23 @@ module srdc_engine
       .acs_conv_i  (acs_conv),
       .pm_o        (pm),
       .dec_o       (dec),
-      .rdec_o      (rdec),
-      .dm_o        (dm),
       .l2_cur_o    (l2_cur),
-      .l2_prev_o   (l2_prev)
+      .l2_prev_o   (l2_prev),
+      .cand_o      (cand),
+      .rdec_o      (acs_rdec)
+  );
+
+  // Runner-up and its metric difference
+  logic [    1:0] rdec[NumStates];
+  logic [DmW-1:0] dm  [NumStates];
+
+  srdc_engine_runner u_runner (
+      .clk_i (clk_i),
+      .cand_i(cand),
+      .pm_i  (pm),
+      .rdec_i(acs_rdec),
+      .rdec_o(rdec),
+      .dm_o  (dm)
   );
 
   // Best state after each step, with the row aligned to it

@@ -1,21 +1,24 @@
 // Noise-predictive add-compare-select of the 16-state joint trellis.
 //
-// The candidate units square every residual a clock ahead, so the step only
-// picks one square of four per track by the decision just made, adds them to
-// the path metric in carry-save form and runs the modulo compare and select.
-// The lag-two term is kept per state already multiplied by p2 and picked by the
-// same select. Metrics of a segment's first step are loaded a clock early.
+// The candidate units square every residual a clock ahead, so the step picks
+// one square of four per track by the last decision, adds them to the path
+// metric in carry-save form and runs the modulo compare. We keep all four
+// candidates of a state and the one-hot decision in registers and select the
+// metric at the front of the next step, so only registers follow the compare.
+// The lag-two term is selected the same way a clock later, and the metrics of
+// a segment's first step are loaded a clock early.
 module srdc_engine_acs
   import srdc_pkg::*;
 #(
     localparam int unsigned NumChoices = 4,
+    localparam int unsigned NumPairs = NumChoices * (NumChoices - 1) / 2,
     localparam int unsigned TermW = 10
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
     // Candidate stage, one clock ahead of the step
-    input  logic        [   SqW-1:0] square_i    [NumTracks][NumStates][NumChoices][2],
-    input  logic signed [ TermW-1:0] m2_i        [NumTracks][NumStates][         2],
+    input  logic        [   SqW-1:0] square_i    [NumTracks][ NumStates][NumChoices][2],
+    input  logic signed [ TermW-1:0] m2_i        [NumTracks][ NumStates][         2],
     input  logic                     init_load_i,
     input  logic                     init_first_i,
     input  logic        [StateW-1:0] init_state_i,
@@ -24,41 +27,64 @@ module srdc_engine_acs
     input  logic                     acs_conv_i,
     output logic        [   PmW-1:0] pm_o        [NumStates],
     output logic        [       1:0] dec_o       [NumStates],
-    output logic        [       1:0] rdec_o      [NumStates],
-    output logic        [   DmW-1:0] dm_o        [NumStates],
-    output logic signed [ TermW-1:0] l2_cur_o    [NumTracks][NumStates],
-    output logic signed [ TermW-1:0] l2_prev_o   [NumTracks][NumStates]
+    output logic signed [ TermW-1:0] l2_cur_o    [NumTracks][ NumStates],
+    output logic signed [ TermW-1:0] l2_prev_o   [NumTracks][ NumStates],
+    // Candidates of the last step and the runner-up among them
+    output logic        [   PmW-1:0] cand_o      [NumStates][NumChoices],
+    output logic        [       1:0] rdec_o      [NumStates]
 );
   `include "srdc_assert.svh"
-
-  localparam int unsigned NumPairs = NumChoices * (NumChoices - 1) / 2;
-  localparam logic [PmW-1:0] DmMax = PmW'(2 ** DmW - 1);
 
   typedef logic signed [TermW-1:0] term_t;
   typedef logic [SqW-1:0] square_t;
   typedef logic [PmW-1:0] metric_t;
+  typedef logic [NumChoices-1:0] choice_t;
 
-  // Loop state
-  term_t                    l2_cur_q [NumTracks] [ NumStates];
-  term_t                    l2_prev_q[NumTracks] [ NumStates];
-  metric_t                  pm_q     [NumStates];
-  logic    [           1:0] dec_q    [NumStates];
-  logic    [NumChoices-1:0] dec_hot_q[NumStates];
+  // Loop state. Each one-hot copy of the decision drives one consumer group.
+  metric_t                cand_q   [NumStates] [NumChoices];
+  choice_t                dec_hot_q[NumStates];
+  choice_t                pm_hot_q [NumStates];
+  logic                   pm_pen_q [NumStates];
 
-  // Metrics after the last step, for the output and the runner-up
-  metric_t                  pm_out_q [NumStates];
-
-  // Step results for the runner-up, resolved one clock later
-  metric_t                  cand_q   [NumStates] [NumChoices];
-  logic    [  NumPairs-1:0] better_q [NumStates];
-  logic    [           1:0] rdec_q   [NumStates];
-  logic    [       DmW-1:0] dm_q     [NumStates];
-  logic                     conv_q;
-
-  term_t                    m2_q     [NumTracks] [ NumStates] [2];
+  // Results of the last step
+  logic    [         1:0] dec_q    [NumStates];
+  choice_t                out_hot_q[NumStates];
+  choice_t                l2_hot_q [NumStates];
+  logic    [NumPairs-1:0] better_q [NumStates];
+  logic                   conv_q;
+  term_t                  m2_q     [NumTracks] [ NumStates] [2];
+  term_t                  m2_step_q[NumTracks] [ NumStates] [2];
+  term_t                  l2_prev_q[NumTracks] [ NumStates];
 
   always_ff @(posedge clk_i) begin
     m2_q <= m2_i;
+  end
+
+  // Start metrics and square select
+  //
+  // The metric a step starts from is the candidate its state chose, or the
+  // start metric of a segment, which is zero or InitPenalty.
+  square_t sq_sel[NumTracks] [NumStates][2];
+  metric_t pm    [NumStates];
+
+  always_comb begin
+    for (int t = 0; t < NumTracks; t++) begin
+      for (int p = 0; p < NumStates; p++) begin
+        for (int nb = 0; nb < 2; nb++) begin
+          sq_sel[t][p][nb] = '0;
+          for (int c = 0; c < NumChoices; c++) begin
+            sq_sel[t][p][nb] |= dec_hot_q[p][c] ? square_i[t][p][c][nb] : '0;
+          end
+        end
+      end
+    end
+
+    for (int p = 0; p < NumStates; p++) begin
+      pm[p] = pm_pen_q[p] ? metric_t'(InitPenalty) : '0;
+      for (int c = 0; c < NumChoices; c++) begin
+        pm[p] |= pm_hot_q[p][c] ? cand_q[p][c] : '0;
+      end
+    end
   end
 
   // Pairs (i, j) with i < j, in the order 01 02 03 12 13 23
@@ -91,34 +117,20 @@ module srdc_engine_acs
     return {(a & b) | (a & c) | (b & c), carry_in};
   endfunction
 
-  // Add compare select
+  // Add compare
   //
   // Each candidate stays as a sum and carry word. The modulo difference of two
   // candidates, whose sign says which is better, is then two more compressor
   // levels and one carry chain, with the two's complement ones entered as free
   // carry ins.
-  square_t                  sq_sel   [NumTracks] [ NumStates] [2];
-  metric_t                  cand_sum [NumStates] [NumChoices];
-  metric_t                  cand_cry [NumStates] [NumChoices];
-  metric_t                  cand_d   [NumStates] [NumChoices];
-  logic    [  NumPairs-1:0] better_d [NumStates];
-  logic    [           1:0] dec_d    [NumStates];
-  logic    [NumChoices-1:0] dec_hot_d[NumStates];
-  metric_t                  pm_d     [NumStates];
-  term_t                    l2_d     [NumTracks] [ NumStates];
+  metric_t                cand_sum [NumStates] [NumChoices];
+  metric_t                cand_cry [NumStates] [NumChoices];
+  metric_t                cand_d   [NumStates] [NumChoices];
+  logic    [NumPairs-1:0] better_d [NumStates];
+  logic    [         1:0] dec_d    [NumStates];
+  choice_t                dec_hot_d[NumStates];
 
   always_comb begin
-    for (int t = 0; t < NumTracks; t++) begin
-      for (int p = 0; p < NumStates; p++) begin
-        for (int nb = 0; nb < 2; nb++) begin
-          sq_sel[t][p][nb] = '0;
-          for (int c = 0; c < NumChoices; c++) begin
-            sq_sel[t][p][nb] |= dec_hot_q[p][c] ? square_i[t][p][c][nb] : '0;
-          end
-        end
-      end
-    end
-
     for (int s = 0; s < NumStates; s++) begin
       automatic logic [StateW-1:0] state = StateW'(s);
 
@@ -126,8 +138,8 @@ module srdc_engine_acs
         automatic logic [StateW-1:0] p = {2'(x), state[3:2]};
         automatic metric_t square0 = metric_t'(sq_sel[0][p][state[0]]);
         automatic metric_t square1 = metric_t'(sq_sel[1][p][state[1]]);
-        cand_sum[s][x] = pm_q[p] ^ square0 ^ square1;
-        cand_cry[s][x] = carry_up(pm_q[p][PmW-2:0], square0[PmW-2:0], square1[PmW-2:0], 1'b0);
+        cand_sum[s][x] = pm[p] ^ square0 ^ square1;
+        cand_cry[s][x] = carry_up(pm[p][PmW-2:0], square0[PmW-2:0], square1[PmW-2:0], 1'b0);
         cand_d[s][x]   = cand_sum[s][x] + cand_cry[s][x];
       end
 
@@ -150,73 +162,48 @@ module srdc_engine_acs
       for (int x = 0; x < NumChoices; x++) begin
         dec_hot_d[s][x] = (dec_d[s] == 2'(x));
       end
-
-      pm_d[s] = '0;
-      for (int x = 0; x < NumChoices; x++) begin
-        pm_d[s] |= dec_hot_d[s][x] ? cand_d[s][x] : '0;
-      end
-      for (int t = 0; t < NumTracks; t++) begin
-        l2_d[t][s] = m2_q[t][{dec_d[s], state[3:2]}][state[t]];
-      end
     end
   end
 
-  // Metrics a segment starts from. They are loaded while its first step is in
-  // the candidate stage, which keeps the start of a segment out of the loop.
-  // The output copy still gets the last step of the segment before.
-  metric_t pm_init [NumStates];
-  metric_t pm_hold [NumStates];
-  logic    pm_take;
-
-  always_comb begin
-    for (int s = 0; s < NumStates; s++) begin
-      if (init_first_i && (StateW'(s) != init_state_i)) begin
-        pm_init[s] = metric_t'(InitPenalty);
-      end else begin
-        pm_init[s] = '0;
-      end
-      pm_hold[s] = init_load_i ? pm_init[s] : pm_q[s];
-    end
-  end
-
-  assign pm_take = acs_valid_i && !init_load_i;
-
-  // Decisions and metrics feed the candidate select, so they are reset to keep
-  // the first step of a segment free of unknowns.
+  // Step registers
+  //
+  // A segment's start metrics are loaded while its first step is in the
+  // candidate stage, which keeps the start of a segment out of the loop. The
+  // candidates and output selects still take the last step of the segment
+  // before. Decisions and start metrics feed the selects of the next step, so
+  // they are reset to keep the first step of a segment free of unknowns.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int s = 0; s < NumStates; s++) begin
-        pm_q[s] <= '0;
-      end
-    end else begin
-      pm_q <= pm_take ? pm_d : pm_hold;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int s = 0; s < NumStates; s++) begin
-        pm_out_q[s]  <= '0;
         dec_q[s]     <= '0;
         dec_hot_q[s] <= NumChoices'(1);
-        for (int t = 0; t < NumTracks; t++) begin
-          l2_cur_q[t][s]  <= '0;
-          l2_prev_q[t][s] <= '0;
+        pm_hot_q[s]  <= '0;
+        pm_pen_q[s]  <= 1'b0;
+        out_hot_q[s] <= '0;
+      end
+    end else begin
+      if (acs_valid_i) begin
+        dec_q     <= dec_d;
+        dec_hot_q <= dec_hot_d;
+        out_hot_q <= dec_hot_d;
+      end
+      for (int s = 0; s < NumStates; s++) begin
+        if (init_load_i) begin
+          pm_hot_q[s] <= '0;
+          pm_pen_q[s] <= init_first_i && (StateW'(s) != init_state_i);
+        end else if (acs_valid_i) begin
+          pm_hot_q[s] <= dec_hot_d[s];
+          pm_pen_q[s] <= 1'b0;
         end
       end
-    end else if (acs_valid_i) begin
-      pm_out_q  <= pm_d;
-      dec_q     <= dec_d;
-      dec_hot_q <= dec_hot_d;
-      l2_cur_q  <= l2_d;
-      l2_prev_q <= l2_cur_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (acs_valid_i) begin
-      cand_q   <= cand_d;
-      better_q <= better_d;
+      cand_q    <= cand_d;
+      better_q  <= better_d;
+      m2_step_q <= m2_q;
     end
   end
 
@@ -228,28 +215,61 @@ module srdc_engine_acs
     end
   end
 
-  // Runner-up and its metric difference
-  always_ff @(posedge clk_i) begin
-    for (int s = 0; s < NumStates; s++) begin
-      automatic logic [1:0] runner = scan(better_q[s], conv_q, 1'b1, dec_q[s]);
-      automatic metric_t gap = cand_q[s][runner] - pm_out_q[s];
-      rdec_q[s] <= runner;
-      dm_q[s]   <= (gap > DmMax) ? DmW'(DmMax) : DmW'(gap);
+  // Lag-two terms, picked from the step's products by its decision
+  term_t l2_cur[NumTracks][NumStates];
+
+  always_comb begin
+    for (int t = 0; t < NumTracks; t++) begin
+      for (int s = 0; s < NumStates; s++) begin
+        automatic logic [StateW-1:0] state = StateW'(s);
+        l2_cur[t][s] = '0;
+        for (int x = 0; x < NumChoices; x++) begin
+          l2_cur[t][s] |= l2_hot_q[s][x] ? m2_step_q[t][{2'(x), state[3:2]}][state[t]] : '0;
+        end
+      end
     end
   end
 
-  assign pm_o      = pm_out_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < NumStates; s++) begin
+        l2_hot_q[s] <= '0;
+        for (int t = 0; t < NumTracks; t++) begin
+          l2_prev_q[t][s] <= '0;
+        end
+      end
+    end else if (acs_valid_i) begin
+      l2_hot_q  <= dec_hot_d;
+      l2_prev_q <= l2_cur;
+    end
+  end
+
+  // Metrics after the last step
+  always_comb begin
+    for (int s = 0; s < NumStates; s++) begin
+      pm_o[s] = '0;
+      for (int x = 0; x < NumChoices; x++) begin
+        pm_o[s] |= out_hot_q[s][x] ? cand_q[s][x] : '0;
+      end
+    end
+  end
+
   assign dec_o     = dec_q;
-  assign rdec_o    = rdec_q;
-  assign dm_o      = dm_q;
-  assign l2_cur_o  = l2_cur_q;
+  assign l2_cur_o  = l2_cur;
   assign l2_prev_o = l2_prev_q;
+  assign cand_o    = cand_q;
+
+  // Runner-up of the last step
+  always_comb begin
+    for (int s = 0; s < NumStates; s++) begin
+      rdec_o[s] = scan(better_q[s], conv_q, 1'b1, dec_q[s]);
+    end
+  end
 
   // Invariants
 `ifndef SYNTHESIS
   logic           conv_masked;
   logic           runner_masked;
-  logic           runner_conv_q;
   logic [PmW-1:0] pm_spread;
 
   always_comb begin
@@ -257,17 +277,7 @@ module srdc_engine_acs
     runner_masked = 1'b0;
     for (int s = 0; s < NumStates; s++) begin
       conv_masked |= dec_d[s][1];
-      runner_masked |= rdec_q[s][1];
-    end
-  end
-
-  // Runner-up choices have no reset, so their conventional flag is a reset flop
-  // rather than a past value that reaches back before the reset.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      runner_conv_q <= 1'b0;
-    end else begin
-      runner_conv_q <= conv_q;
+      runner_masked |= rdec_o[s][1];
     end
   end
 
@@ -280,12 +290,12 @@ module srdc_engine_acs
     automatic logic [StateW-1:0] low = '0;
     pm_spread = '0;
     for (int s = 1; s < NumStates; s++) begin
-      if (counted(s, conv_q) && ((pm_out_q[s] - pm_out_q[low]) >= PmW'(2 ** (PmW - 1)))) begin
+      if (counted(s, conv_q) && ((pm_o[s] - pm_o[low]) >= PmW'(2 ** (PmW - 1)))) begin
         low = StateW'(s);
       end
     end
     for (int s = 0; s < NumStates; s++) begin
-      automatic metric_t spread = pm_out_q[s] - pm_out_q[low];
+      automatic metric_t spread = pm_o[s] - pm_o[low];
       if (counted(s, conv_q) && (spread > pm_spread)) begin
         pm_spread = spread;
       end
@@ -293,7 +303,7 @@ module srdc_engine_acs
   end
 
   `SRDC_ASSERT(ConvNoMaskedWinner, acs_valid_i && acs_conv_i |-> !conv_masked, clk_i, rst_ni)
-  `SRDC_ASSERT(ConvNoMaskedRunnerUp, runner_conv_q |-> !runner_masked, clk_i, rst_ni)
+  `SRDC_ASSERT(ConvNoMaskedRunnerUp, conv_q |-> !runner_masked, clk_i, rst_ni)
   `SRDC_ASSERT(MetricSpreadInRange, pm_spread < PmW'(2 ** (PmW - 1)), clk_i, rst_ni)
   `SRDC_ASSERT(DecisionKnown, acs_valid_i |-> !$isunknown(init_load_i) && !$isunknown(acs_conv_i),
                clk_i, rst_ni)
