@@ -3,10 +3,10 @@
 // The candidate units square every residual a clock ahead, so the step picks
 // one square of four per track by the last decision, adds them to the path
 // metric in carry-save form and runs the modulo compare. We keep all four
-// candidates of a state and the one-hot decision in registers and select the
-// metric at the front of the next step, so only registers follow the compare.
-// The lag-two term is selected the same way a clock later, and the metrics of
-// a segment's first step are loaded a clock early.
+// candidates of a state and register the one-hot decision with no enable, then
+// select the metric at the front of the next step, so only plain flops follow
+// the compare. The lag-two term is selected the same way a clock later, and the
+// metrics of a segment's first step are loaded a clock early.
 module srdc_engine_acs
   import srdc_pkg::*;
 #(
@@ -40,30 +40,53 @@ module srdc_engine_acs
   typedef logic [PmW-1:0] metric_t;
   typedef logic [NumChoices-1:0] choice_t;
 
-  // Loop state. Each one-hot copy of the decision drives one consumer group.
-  metric_t                cand_q   [NumStates] [NumChoices];
-  choice_t                dec_hot_q[NumStates];
-  choice_t                pm_hot_q [NumStates];
-  logic                   pm_pen_q [NumStates];
+  // Loop state
+  metric_t                cand_q    [NumStates] [NumChoices];
+  choice_t                dec_hot_q [NumStates];
+  logic                   step_q;
+  logic                   take_q;
+
+  // Held decisions and start metrics, one copy per consumer group
+  choice_t                sq_hold_q [NumStates];
+  choice_t                pm_hold_q [NumStates];
+  logic                   pen_hold_q[NumStates];
+  choice_t                out_hold_q[NumStates];
+  choice_t                l2_hold_q [NumStates];
 
   // Results of the last step
-  logic    [         1:0] dec_q    [NumStates];
-  choice_t                out_hot_q[NumStates];
-  choice_t                l2_hot_q [NumStates];
-  logic    [NumPairs-1:0] better_q [NumStates];
+  logic    [NumPairs-1:0] better_q  [NumStates];
   logic                   conv_q;
-  term_t                  m2_q     [NumTracks] [ NumStates] [2];
-  term_t                  m2_step_q[NumTracks] [ NumStates] [2];
-  term_t                  l2_prev_q[NumTracks] [ NumStates];
+  term_t                  m2_q      [NumTracks] [ NumStates] [2];
+  term_t                  m2_step_q [NumTracks] [ NumStates] [2];
+  term_t                  l2_prev_q [NumTracks] [ NumStates];
 
   always_ff @(posedge clk_i) begin
     m2_q <= m2_i;
   end
 
-  // Start metrics and square select
+  // Decision selects
   //
-  // The metric a step starts from is the candidate its state chose, or the
-  // start metric of a segment, which is zero or InitPenalty.
+  // The decision register loads on every clock, so after a clock without a
+  // step each group falls back to its held copy. A segment start clears the
+  // held metric select and sets the start metric instead, which is zero or
+  // InitPenalty.
+  choice_t sq_hot [NumStates];
+  choice_t pm_hot [NumStates];
+  logic    pm_pen [NumStates];
+  choice_t out_hot[NumStates];
+  choice_t l2_hot [NumStates];
+
+  always_comb begin
+    for (int s = 0; s < NumStates; s++) begin
+      sq_hot[s]  = step_q ? dec_hot_q[s] : sq_hold_q[s];
+      pm_hot[s]  = take_q ? dec_hot_q[s] : pm_hold_q[s];
+      pm_pen[s]  = !take_q && pen_hold_q[s];
+      out_hot[s] = step_q ? dec_hot_q[s] : out_hold_q[s];
+      l2_hot[s]  = step_q ? dec_hot_q[s] : l2_hold_q[s];
+    end
+  end
+
+  // Square select and start metrics
   square_t sq_sel[NumTracks] [NumStates][2];
   metric_t pm    [NumStates];
 
@@ -73,16 +96,16 @@ module srdc_engine_acs
         for (int nb = 0; nb < 2; nb++) begin
           sq_sel[t][p][nb] = '0;
           for (int c = 0; c < NumChoices; c++) begin
-            sq_sel[t][p][nb] |= dec_hot_q[p][c] ? square_i[t][p][c][nb] : '0;
+            sq_sel[t][p][nb] |= sq_hot[p][c] ? square_i[t][p][c][nb] : '0;
           end
         end
       end
     end
 
     for (int p = 0; p < NumStates; p++) begin
-      pm[p] = pm_pen_q[p] ? metric_t'(InitPenalty) : '0;
+      pm[p] = pm_pen[p] ? metric_t'(InitPenalty) : '0;
       for (int c = 0; c < NumChoices; c++) begin
-        pm[p] |= pm_hot_q[p][c] ? cand_q[p][c] : '0;
+        pm[p] |= pm_hot[p][c] ? cand_q[p][c] : '0;
       end
     end
   end
@@ -170,30 +193,34 @@ module srdc_engine_acs
   // A segment's start metrics are loaded while its first step is in the
   // candidate stage, which keeps the start of a segment out of the loop. The
   // candidates and output selects still take the last step of the segment
-  // before. Decisions and start metrics feed the selects of the next step, so
-  // they are reset to keep the first step of a segment free of unknowns.
+  // before. The held selects are reset to keep the first step of a segment
+  // free of unknowns.
+  always_ff @(posedge clk_i) begin
+    dec_hot_q <= dec_hot_d;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      step_q <= 1'b0;
+      take_q <= 1'b0;
       for (int s = 0; s < NumStates; s++) begin
-        dec_q[s]     <= '0;
-        dec_hot_q[s] <= NumChoices'(1);
-        pm_hot_q[s]  <= '0;
-        pm_pen_q[s]  <= 1'b0;
-        out_hot_q[s] <= '0;
+        sq_hold_q[s]  <= NumChoices'(1);
+        pm_hold_q[s]  <= '0;
+        pen_hold_q[s] <= 1'b0;
+        out_hold_q[s] <= '0;
       end
     end else begin
-      if (acs_valid_i) begin
-        dec_q     <= dec_d;
-        dec_hot_q <= dec_hot_d;
-        out_hot_q <= dec_hot_d;
-      end
+      step_q     <= acs_valid_i;
+      take_q     <= acs_valid_i && !init_load_i;
+      sq_hold_q  <= sq_hot;
+      out_hold_q <= out_hot;
       for (int s = 0; s < NumStates; s++) begin
         if (init_load_i) begin
-          pm_hot_q[s] <= '0;
-          pm_pen_q[s] <= init_first_i && (StateW'(s) != init_state_i);
-        end else if (acs_valid_i) begin
-          pm_hot_q[s] <= dec_hot_d[s];
-          pm_pen_q[s] <= 1'b0;
+          pm_hold_q[s]  <= '0;
+          pen_hold_q[s] <= init_first_i && (StateW'(s) != init_state_i);
+        end else begin
+          pm_hold_q[s]  <= pm_hot[s];
+          pen_hold_q[s] <= pm_pen[s];
         end
       end
     end
@@ -224,7 +251,7 @@ module srdc_engine_acs
         automatic logic [StateW-1:0] state = StateW'(s);
         l2_cur[t][s] = '0;
         for (int x = 0; x < NumChoices; x++) begin
-          l2_cur[t][s] |= l2_hot_q[s][x] ? m2_step_q[t][{2'(x), state[3:2]}][state[t]] : '0;
+          l2_cur[t][s] |= l2_hot[s][x] ? m2_step_q[t][{2'(x), state[3:2]}][state[t]] : '0;
         end
       end
     end
@@ -233,28 +260,37 @@ module srdc_engine_acs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int s = 0; s < NumStates; s++) begin
-        l2_hot_q[s] <= '0;
+        l2_hold_q[s] <= '0;
+      end
+    end else begin
+      l2_hold_q <= l2_hot;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < NumStates; s++) begin
         for (int t = 0; t < NumTracks; t++) begin
           l2_prev_q[t][s] <= '0;
         end
       end
     end else if (acs_valid_i) begin
-      l2_hot_q  <= dec_hot_d;
       l2_prev_q <= l2_cur;
     end
   end
 
-  // Metrics after the last step
+  // Metrics and decisions after the last step
   always_comb begin
     for (int s = 0; s < NumStates; s++) begin
-      pm_o[s] = '0;
+      pm_o[s]  = '0;
+      dec_o[s] = '0;
       for (int x = 0; x < NumChoices; x++) begin
-        pm_o[s] |= out_hot_q[s][x] ? cand_q[s][x] : '0;
+        pm_o[s] |= out_hot[s][x] ? cand_q[s][x] : '0;
+        dec_o[s] |= out_hot[s][x] ? 2'(x) : '0;
       end
     end
   end
 
-  assign dec_o     = dec_q;
   assign l2_cur_o  = l2_cur;
   assign l2_prev_o = l2_prev_q;
   assign cand_o    = cand_q;
@@ -262,7 +298,7 @@ module srdc_engine_acs
   // Runner-up of the last step
   always_comb begin
     for (int s = 0; s < NumStates; s++) begin
-      rdec_o[s] = scan(better_q[s], conv_q, 1'b1, dec_q[s]);
+      rdec_o[s] = scan(better_q[s], conv_q, 1'b1, dec_o[s]);
     end
   end
 

@@ -48,11 +48,9 @@ SRDC_CTS_ARGS_srdc_out_fifo = -sink_clustering_enable -repair_clock_nets -dont_u
 ifneq ($(SRDC_CTS_ARGS_$(SRDC_TOP)),)
 export CTS_ARGS = $(SRDC_CTS_ARGS_$(SRDC_TOP))
 endif
-# Endpoint groups that the layout report times on their own, as group=pattern.
-# Yosys names a register after the output port it drives, so the decision and
-# lag-two registers are dec_o and l2_cur_o in the netlist.
-SRDC_ENDPOINTS_srdc_engine_acs = acs_step=pm_q* acs_step=dec_o* acs_step=dec_hot_q* \
-  acs_step=l2_cur_o*
+# Endpoint groups that the layout report times on their own, as group=pattern
+SRDC_ENDPOINTS_srdc_engine_acs = acs_step=cand_o* acs_step=dec_o* acs_step=dec_hot_q* \
+  acs_step=pm_hot_q* acs_step=l2_hot_q*
 export SRDC_ENDPOINT_GROUPS = $(SRDC_ENDPOINTS_$(SRDC_TOP))
 
 # Hold is repaired to 20 ps rather than zero, because detailed routing moves
