@@ -118,16 +118,16 @@ module srdc_engine
   end
 
   // Add compare select
-  logic [PmW-1:0] pm      [NumStates];
-  logic [    1:0] dec     [NumStates];
-  logic [PmW-1:0] cand    [NumStates] [NumChoices];
-  logic [    1:0] acs_rdec[NumStates];
+  logic [       PmW-1:0] pm      [NumStates];
+  logic [           1:0] dec     [NumStates];
+  logic [       PmW-1:0] cand    [NumStates] [NumChoices];
+  logic [           1:0] acs_rdec[NumStates];
+  logic [NumChoices-1:0] l2_hot  [NumStates];
 
   srdc_engine_acs u_acs (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .square_i    (square),
-      .m2_i        (m2),
       .init_load_i (cand_step0),
       .init_first_i(hdr.first),
       .init_state_i(hdr.init_state),
@@ -135,10 +135,20 @@ module srdc_engine
       .acs_conv_i  (acs_conv),
       .pm_o        (pm),
       .dec_o       (dec),
-      .l2_cur_o    (l2_cur),
-      .l2_prev_o   (l2_prev),
       .cand_o      (cand),
-      .rdec_o      (acs_rdec)
+      .rdec_o      (acs_rdec),
+      .l2_hot_o    (l2_hot)
+  );
+
+  // Lag-two terms for the next candidates
+  srdc_engine_l2 u_l2 (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .m2_i       (m2),
+      .acs_valid_i(acs_valid),
+      .l2_hot_i   (l2_hot),
+      .l2_cur_o   (l2_cur),
+      .l2_prev_o  (l2_prev)
   );
 
   // Runner-up and its metric difference

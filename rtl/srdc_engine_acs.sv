@@ -5,37 +5,33 @@
 // metric in carry-save form and runs the modulo compare. We keep all four
 // candidates of a state and register the one-hot decision with no enable, then
 // select the metric at the front of the next step, so only plain flops follow
-// the compare. The lag-two term is selected the same way a clock later, and the
-// metrics of a segment's first step are loaded a clock early.
+// the compare. The metrics of a segment's first step are loaded a clock early.
 module srdc_engine_acs
   import srdc_pkg::*;
 #(
     localparam int unsigned NumChoices = 4,
-    localparam int unsigned NumPairs = NumChoices * (NumChoices - 1) / 2,
-    localparam int unsigned TermW = 10
+    localparam int unsigned NumPairs   = NumChoices * (NumChoices - 1) / 2
 ) (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
     // Candidate stage, one clock ahead of the step
-    input  logic        [   SqW-1:0] square_i    [NumTracks][ NumStates][NumChoices][2],
-    input  logic signed [ TermW-1:0] m2_i        [NumTracks][ NumStates][         2],
-    input  logic                     init_load_i,
-    input  logic                     init_first_i,
-    input  logic        [StateW-1:0] init_state_i,
+    input  logic [       SqW-1:0] square_i    [NumTracks][ NumStates][NumChoices][2],
+    input  logic                  init_load_i,
+    input  logic                  init_first_i,
+    input  logic [    StateW-1:0] init_state_i,
     // Step
-    input  logic                     acs_valid_i,
-    input  logic                     acs_conv_i,
-    output logic        [   PmW-1:0] pm_o        [NumStates],
-    output logic        [       1:0] dec_o       [NumStates],
-    output logic signed [ TermW-1:0] l2_cur_o    [NumTracks][ NumStates],
-    output logic signed [ TermW-1:0] l2_prev_o   [NumTracks][ NumStates],
+    input  logic                  acs_valid_i,
+    input  logic                  acs_conv_i,
+    output logic [       PmW-1:0] pm_o        [NumStates],
+    output logic [           1:0] dec_o       [NumStates],
+    // Survivor of each state for the lag-two select
+    output logic [NumChoices-1:0] l2_hot_o    [NumStates],
     // Candidates of the last step and the runner-up among them
-    output logic        [   PmW-1:0] cand_o      [NumStates][NumChoices],
-    output logic        [       1:0] rdec_o      [NumStates]
+    output logic [       PmW-1:0] cand_o      [NumStates][NumChoices],
+    output logic [           1:0] rdec_o      [NumStates]
 );
   `include "srdc_assert.svh"
 
-  typedef logic signed [TermW-1:0] term_t;
   typedef logic [SqW-1:0] square_t;
   typedef logic [PmW-1:0] metric_t;
   typedef logic [NumChoices-1:0] choice_t;
@@ -56,25 +52,17 @@ module srdc_engine_acs
   // Results of the last step
   logic    [NumPairs-1:0] better_q  [NumStates];
   logic                   conv_q;
-  term_t                  m2_q      [NumTracks] [ NumStates] [2];
-  term_t                  m2_step_q [NumTracks] [ NumStates] [2];
-  term_t                  l2_prev_q [NumTracks] [ NumStates];
-
-  always_ff @(posedge clk_i) begin
-    m2_q <= m2_i;
-  end
-
   // Decision selects
   //
   // The decision register loads on every clock, so after a clock without a
   // step each group falls back to its held copy. A segment start clears the
   // held metric select and sets the start metric instead, which is zero or
   // InitPenalty.
-  choice_t sq_hot [NumStates];
-  choice_t pm_hot [NumStates];
-  logic    pm_pen [NumStates];
-  choice_t out_hot[NumStates];
-  choice_t l2_hot [NumStates];
+  choice_t                sq_hot    [NumStates];
+  choice_t                pm_hot    [NumStates];
+  logic                   pm_pen    [NumStates];
+  choice_t                out_hot   [NumStates];
+  choice_t                l2_hot    [NumStates];
 
   always_comb begin
     for (int s = 0; s < NumStates; s++) begin
@@ -228,9 +216,8 @@ module srdc_engine_acs
 
   always_ff @(posedge clk_i) begin
     if (acs_valid_i) begin
-      cand_q    <= cand_d;
-      better_q  <= better_d;
-      m2_step_q <= m2_q;
+      cand_q   <= cand_d;
+      better_q <= better_d;
     end
   end
 
@@ -242,21 +229,6 @@ module srdc_engine_acs
     end
   end
 
-  // Lag-two terms, picked from the step's products by its decision
-  term_t l2_cur[NumTracks][NumStates];
-
-  always_comb begin
-    for (int t = 0; t < NumTracks; t++) begin
-      for (int s = 0; s < NumStates; s++) begin
-        automatic logic [StateW-1:0] state = StateW'(s);
-        l2_cur[t][s] = '0;
-        for (int x = 0; x < NumChoices; x++) begin
-          l2_cur[t][s] |= l2_hot[s][x] ? m2_step_q[t][{2'(x), state[3:2]}][state[t]] : '0;
-        end
-      end
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int s = 0; s < NumStates; s++) begin
@@ -264,18 +236,6 @@ module srdc_engine_acs
       end
     end else begin
       l2_hold_q <= l2_hot;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int s = 0; s < NumStates; s++) begin
-        for (int t = 0; t < NumTracks; t++) begin
-          l2_prev_q[t][s] <= '0;
-        end
-      end
-    end else if (acs_valid_i) begin
-      l2_prev_q <= l2_cur;
     end
   end
 
@@ -291,9 +251,8 @@ module srdc_engine_acs
     end
   end
 
-  assign l2_cur_o  = l2_cur;
-  assign l2_prev_o = l2_prev_q;
-  assign cand_o    = cand_q;
+  assign cand_o   = cand_q;
+  assign l2_hot_o = l2_hot;
 
   // Runner-up of the last step
   always_comb begin
