@@ -118,11 +118,11 @@ module srdc_engine
   end
 
   // Add compare select
-  logic [       PmW-1:0] pm      [NumStates];
-  logic [           1:0] dec     [NumStates];
-  logic [       PmW-1:0] cand    [NumStates] [NumChoices];
-  logic [           1:0] acs_rdec[NumStates];
-  logic [NumChoices-1:0] l2_hot  [NumStates];
+  logic [       PmW-1:0] pm       [NumStates];
+  logic [           1:0] dec      [NumStates];
+  logic [       PmW-1:0] runner_pm[NumStates];
+  logic [           1:0] acs_rdec [NumStates];
+  logic [NumChoices-1:0] l2_hot   [NumStates];
 
   srdc_engine_acs u_acs (
       .clk_i       (clk_i),
@@ -135,7 +135,7 @@ module srdc_engine
       .acs_conv_i  (acs_conv),
       .pm_o        (pm),
       .dec_o       (dec),
-      .cand_o      (cand),
+      .runner_pm_o (runner_pm),
       .rdec_o      (acs_rdec),
       .l2_hot_o    (l2_hot)
   );
@@ -156,12 +156,12 @@ module srdc_engine
   logic [DmW-1:0] dm  [NumStates];
 
   srdc_engine_runner u_runner (
-      .clk_i (clk_i),
-      .cand_i(cand),
-      .pm_i  (pm),
-      .rdec_i(acs_rdec),
-      .rdec_o(rdec),
-      .dm_o  (dm)
+      .clk_i      (clk_i),
+      .pm_i       (pm),
+      .runner_pm_i(runner_pm),
+      .rdec_i     (acs_rdec),
+      .rdec_o     (rdec),
+      .dm_o       (dm)
   );
 
   // Best state after each step, with the row aligned to it

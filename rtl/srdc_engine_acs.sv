@@ -15,7 +15,7 @@ module srdc_engine_acs
     input  logic                  clk_i,
     input  logic                  rst_ni,
     // Candidate stage, one clock ahead of the step
-    input  logic [       SqW-1:0] square_i    [NumTracks][ NumStates][NumChoices][2],
+    input  logic [       SqW-1:0] square_i    [NumTracks][NumStates][NumChoices][2],
     input  logic                  init_load_i,
     input  logic                  init_first_i,
     input  logic [    StateW-1:0] init_state_i,
@@ -27,7 +27,7 @@ module srdc_engine_acs
     // Survivor of each state for the lag-two select
     output logic [NumChoices-1:0] l2_hot_o    [NumStates],
     // Candidates of the last step and the runner-up among them
-    output logic [       PmW-1:0] cand_o      [NumStates][NumChoices],
+    output logic [       PmW-1:0] runner_pm_o [NumStates],
     output logic [           1:0] rdec_o      [NumStates]
 );
   `include "srdc_assert.svh"
@@ -251,13 +251,13 @@ module srdc_engine_acs
     end
   end
 
-  assign cand_o   = cand_q;
   assign l2_hot_o = l2_hot;
 
-  // Runner-up of the last step
+  // Runner-up of the last step and its metric
   always_comb begin
     for (int s = 0; s < NumStates; s++) begin
-      rdec_o[s] = scan(better_q[s], conv_q, 1'b1, dec_o[s]);
+      rdec_o[s]      = scan(better_q[s], conv_q, 1'b1, dec_o[s]);
+      runner_pm_o[s] = cand_q[s][rdec_o[s]];
     end
   end
 
