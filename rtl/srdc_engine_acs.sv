@@ -3,9 +3,9 @@
 // The candidate units square every residual a clock ahead, so the step picks
 // one square of four per track by the last decision, adds them to the path
 // metric in carry-save form and runs the modulo compare. We keep all four
-// candidates of a state and register the one-hot decision with no enable, then
-// select the metric at the front of the next step, so only plain flops follow
-// the compare. The metrics of a segment's first step are loaded a clock early.
+// candidates of a state and select the metric at the front of the next step,
+// so only the decision registers follow the compare. The metrics of a
+// segment's first step are loaded a clock early.
 module srdc_engine_acs
   import srdc_pkg::*;
 #(
@@ -39,42 +39,41 @@ module srdc_engine_acs
   // Loop state
   metric_t                cand_q    [NumStates] [NumChoices];
   choice_t                dec_hot_q [NumStates];
+  choice_t                pm_hot_q  [NumStates];
+  logic                   pm_pen_q  [NumStates];
   logic                   step_q;
-  logic                   take_q;
 
-  // Held decisions and start metrics, one copy per consumer group
+  // Held decisions, one copy per consumer group
   choice_t                sq_hold_q [NumStates];
-  choice_t                pm_hold_q [NumStates];
-  logic                   pen_hold_q[NumStates];
   choice_t                out_hold_q[NumStates];
   choice_t                l2_hold_q [NumStates];
 
   // Results of the last step
   logic    [NumPairs-1:0] better_q  [NumStates];
   logic                   conv_q;
+
   // Decision selects
   //
   // The decision register loads on every clock, so after a clock without a
-  // step each group falls back to its held copy. A segment start clears the
-  // held metric select and sets the start metric instead, which is zero or
-  // InitPenalty.
+  // step each group falls back to its held copy. The metric select is the
+  // exception. It keeps an enable, so that the start metric reaches the
+  // compare through the select alone.
   choice_t                sq_hot    [NumStates];
-  choice_t                pm_hot    [NumStates];
-  logic                   pm_pen    [NumStates];
   choice_t                out_hot   [NumStates];
   choice_t                l2_hot    [NumStates];
 
   always_comb begin
     for (int s = 0; s < NumStates; s++) begin
       sq_hot[s]  = step_q ? dec_hot_q[s] : sq_hold_q[s];
-      pm_hot[s]  = take_q ? dec_hot_q[s] : pm_hold_q[s];
-      pm_pen[s]  = !take_q && pen_hold_q[s];
       out_hot[s] = step_q ? dec_hot_q[s] : out_hold_q[s];
       l2_hot[s]  = step_q ? dec_hot_q[s] : l2_hold_q[s];
     end
   end
 
   // Square select and start metrics
+  //
+  // A step starts from the candidate its state chose, or at a segment start
+  // from zero or InitPenalty.
   square_t sq_sel[NumTracks] [NumStates][2];
   metric_t pm    [NumStates];
 
@@ -91,9 +90,9 @@ module srdc_engine_acs
     end
 
     for (int p = 0; p < NumStates; p++) begin
-      pm[p] = pm_pen[p] ? metric_t'(InitPenalty) : '0;
+      pm[p] = pm_pen_q[p] ? metric_t'(InitPenalty) : '0;
       for (int c = 0; c < NumChoices; c++) begin
-        pm[p] |= pm_hot[p][c] ? cand_q[p][c] : '0;
+        pm[p] |= pm_hot_q[p][c] ? cand_q[p][c] : '0;
       end
     end
   end
@@ -181,8 +180,8 @@ module srdc_engine_acs
   // A segment's start metrics are loaded while its first step is in the
   // candidate stage, which keeps the start of a segment out of the loop. The
   // candidates and output selects still take the last step of the segment
-  // before. The held selects are reset to keep the first step of a segment
-  // free of unknowns.
+  // before. The metric and held selects are reset to keep the first step of a
+  // segment free of unknowns.
   always_ff @(posedge clk_i) begin
     dec_hot_q <= dec_hot_d;
   end
@@ -190,25 +189,23 @@ module srdc_engine_acs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       step_q <= 1'b0;
-      take_q <= 1'b0;
       for (int s = 0; s < NumStates; s++) begin
         sq_hold_q[s]  <= NumChoices'(1);
-        pm_hold_q[s]  <= '0;
-        pen_hold_q[s] <= 1'b0;
+        pm_hot_q[s]   <= '0;
+        pm_pen_q[s]   <= 1'b0;
         out_hold_q[s] <= '0;
       end
     end else begin
       step_q     <= acs_valid_i;
-      take_q     <= acs_valid_i && !init_load_i;
       sq_hold_q  <= sq_hot;
       out_hold_q <= out_hot;
       for (int s = 0; s < NumStates; s++) begin
         if (init_load_i) begin
-          pm_hold_q[s]  <= '0;
-          pen_hold_q[s] <= init_first_i && (StateW'(s) != init_state_i);
-        end else begin
-          pm_hold_q[s]  <= pm_hot[s];
-          pen_hold_q[s] <= pm_pen[s];
+          pm_hot_q[s] <= '0;
+          pm_pen_q[s] <= init_first_i && (StateW'(s) != init_state_i);
+        end else if (acs_valid_i) begin
+          pm_hot_q[s] <= dec_hot_d[s];
+          pm_pen_q[s] <= 1'b0;
         end
       end
     end

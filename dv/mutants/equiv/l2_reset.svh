@@ -21,7 +21,7 @@ always_ff @(posedge clk_i or negedge rst_ni) begin
   else if (l2_write && l2_writes_q != 2'd2) l2_writes_q <= l2_writes_q + 1'b1;
 end
 
-// A real step selects l2_cur_q or l2_prev_q only once it has been written.
+// A real step selects the current or previous lag-two term only once it has been written.
 // The control tasks drop the write condition to show that each assertion is reachable.
 `ifdef L2_CUR_CONTROL
 localparam logic [1:0] CurWrites = 2'd3;
