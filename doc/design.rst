@@ -1357,6 +1357,16 @@ a subtract, a 7-bit saturation and a table lookup for the square. Path
 metrics are 16 bits and wrap, and two metrics are compared by the sign of
 their difference.
 
+The ACS (``srdc_engine_acs``) keeps the four candidate sums of every state
+instead of the chosen metric. Each candidate is the source metric plus the
+two squares in carry-save form, and each of the six pairs is compared by the
+sign of their difference. The one-hot decision goes straight into registers.
+The next step selects its source metrics from the stored candidates with it,
+alongside the square select, so a step is a select, the carry-save compare
+and the scan of the six pair bits. The runner-up's metric difference
+(``srdc_engine_runner``) and the lag-two select (``srdc_engine_l2``) are formed
+from registers a clock later, outside the loop.
+
 Four engines at 1,024 useful steps out of 1,152 give 3.56 columns per clock
 against the 3.34 needed in dual-reader mode at 2.0 G columns per second with
 0.1% frequency offset.

@@ -1238,10 +1238,10 @@ with a reason. Every point on such a line is left out.
 
    * - Lines
      - Reason
-   * - ``build_square_table`` in ``srdc_engine_acs.sv`` (3 lines)
+   * - ``build_square_table`` in ``srdc_engine_cand.sv`` (3 lines)
      - A constant function that fills ``SquareTable`` at elaboration and
        never runs in simulation.
-   * - The saturation tests of ``saturated_square`` (``srdc_engine_acs.sv``)
+   * - The saturation tests of ``saturated_square`` (``srdc_engine_cand.sv``)
        and of ``pick`` (``srdc_engine_best.sv``), 4 lines
      - Verilator 5.052 never counts an ``if`` arm whose body returns from a
        function. We checked this on a five-line function called with a true

@@ -31,14 +31,14 @@ report_checks -corner WC -path_delay max -group_path_count $path_count \
   -digits 1 >> $report_file
 
 # Engine loops
-# Yosys renames a register after the output port it drives, so dec_q is dec_o
-# and the lag-two registers are l2_cur_o and l2_prev_o in the netlist.
+# Yosys renames a register after the output port it drives, so the previous
+# lag-two register is l2_prev_o in the netlist.
 set loops {
   "ACS loop"
-  {*u_acs/pm_q* *u_acs/dec_o* *u_acs/dec_hot_q*}
-  {*u_acs/pm_q* *u_acs/pm_o* *u_acs/dec_o* *u_acs/dec_hot_q* *u_acs/l2_cur_o*}
+  {*u_acs/cand_q* *u_acs/pm_hot_q* *u_acs/pm_pen_q* *u_acs/dec_hot_q* *u_acs/sq_hold_q*}
+  {*u_acs/cand_q* *u_acs/pm_hot_q* *u_acs/dec_hot_q* *u_acs/better_q*}
   "Decision to next candidates"
-  {*u_acs/l2_cur_o* *u_acs/l2_prev_o*}
+  {*u_acs/dec_hot_q* *u_acs/l2_hold_q* *u_l2/m2_step_q* *u_l2/l2_prev_o*}
   {*u_cand/square_*}
 }
 foreach {name from_patterns to_patterns} $loops {
