@@ -180,8 +180,8 @@ module srdc_engine_acs
   // A segment's start metrics are loaded while its first step is in the
   // candidate stage, which keeps the start of a segment out of the loop. The
   // candidates and output selects still take the last step of the segment
-  // before. The metric and held selects are reset to keep the first step of a
-  // segment free of unknowns.
+  // before. The held selects are reset to keep the first step of a segment
+  // free of unknowns.
   always_ff @(posedge clk_i) begin
     dec_hot_q <= dec_hot_d;
   end
@@ -191,7 +191,6 @@ module srdc_engine_acs
       step_q <= 1'b0;
       for (int s = 0; s < NumStates; s++) begin
         sq_hold_q[s]  <= NumChoices'(1);
-        pm_hot_q[s]   <= '0;
         pm_pen_q[s]   <= 1'b0;
         out_hold_q[s] <= '0;
       end
@@ -201,12 +200,22 @@ module srdc_engine_acs
       out_hold_q <= out_hot;
       for (int s = 0; s < NumStates; s++) begin
         if (init_load_i) begin
-          pm_hot_q[s] <= '0;
           pm_pen_q[s] <= init_first_i && (StateW'(s) != init_state_i);
         end else if (acs_valid_i) begin
-          pm_hot_q[s] <= dec_hot_d[s];
           pm_pen_q[s] <= 1'b0;
         end
+      end
+    end
+  end
+
+  // The metric select has no reset, because a flop with one sets up too late
+  // for the loop. Every segment start clears it a clock before its first step.
+  always_ff @(posedge clk_i) begin
+    for (int s = 0; s < NumStates; s++) begin
+      if (init_load_i) begin
+        pm_hot_q[s] <= '0;
+      end else if (acs_valid_i) begin
+        pm_hot_q[s] <= dec_hot_d[s];
       end
     end
   end
