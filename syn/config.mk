@@ -49,7 +49,8 @@ ifneq ($(SRDC_CTS_ARGS_$(SRDC_TOP)),)
 export CTS_ARGS = $(SRDC_CTS_ARGS_$(SRDC_TOP))
 endif
 # Endpoint groups that the layout report times on their own, as group=pattern
-SRDC_ENDPOINTS_srdc_engine_acs = acs_step=cand_q* acs_step=dec_hot_q* acs_step=better_q*
+SRDC_ENDPOINTS_srdc_engine_acs = acs_step=cand_q* acs_step=dec_hot_q* acs_step=pm_hot_q* \
+  acs_step=better_q*
 export SRDC_ENDPOINT_GROUPS = $(SRDC_ENDPOINTS_$(SRDC_TOP))
 
 # Hold is repaired to 20 ps rather than zero, because detailed routing moves
