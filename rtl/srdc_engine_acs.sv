@@ -26,7 +26,7 @@ module srdc_engine_acs
     output logic [           1:0] dec_o       [NumStates],
     // Survivor of each state for the lag-two select
     output logic [NumChoices-1:0] l2_hot_o    [NumStates],
-    // Candidates of the last step and the runner-up among them
+    // Runner-up of the last step and its metric
     output logic [       PmW-1:0] runner_pm_o [NumStates],
     output logic [           1:0] rdec_o      [NumStates]
 );
