@@ -37,16 +37,16 @@ module srdc_engine
   localparam int unsigned SlotPosW = $clog2(BlockLen);
 
   // Schedule and step control
-  logic     take;
-  logic     start;
-  seg_hdr_t hdr;
-  logic     cand_early;
-  logic     cand_step0;
-  logic     cand_erase;
-  logic     cand_conv;
-  logic     acs_valid;
-  logic     acs_conv;
-  logic     pm_conv;
+  logic                     take;
+  logic                     start;
+  seg_hdr_t                 hdr;
+  logic                     cand_early;
+  logic                     cand_step0;
+  target_t  [NumTracks-1:0] target;
+  logic     [NumTracks-1:0] cand_zero;
+  logic                     acs_valid;
+  logic                     acs_conv;
+  logic                     pm_conv;
 
   srdc_engine_ctl u_ctl (
       .clk_i       (clk_i),
@@ -64,8 +64,8 @@ module srdc_engine
       .hdr_o       (hdr),
       .cand_early_o(cand_early),
       .cand_step0_o(cand_step0),
-      .cand_erase_o(cand_erase),
-      .cand_conv_o (cand_conv),
+      .target_o    (target),
+      .cand_zero_o (cand_zero),
       .acs_valid_o (acs_valid),
       .acs_conv_o  (acs_conv),
       .pm_conv_o   (pm_conv),
@@ -92,7 +92,7 @@ module srdc_engine
         .in_valid_i (take),
         .in_y_i     ((t == 0) ? col_i.y0 : col_i.y1),
         .in_erase_i (col_i.erase),
-        .in_target_i(start ? hdr_i.target[t] : hdr.target[t]),
+        .in_target_i(target[t]),
         .in_step0_i (start),
         .base_o     (base[t]),
         .m2_o       (m2[t])
@@ -112,7 +112,7 @@ module srdc_engine
         .l2_prev_i(l2_prev[t]),
         .early_i  (cand_early),
         .step_i   (acs_valid),
-        .zero_i   (cand_erase || (cand_conv && t == 1)),
+        .zero_i   (cand_zero[t]),
         .square_o (square[t])
     );
   end

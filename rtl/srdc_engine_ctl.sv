@@ -7,39 +7,40 @@
 module srdc_engine_ctl
   import srdc_pkg::*;
 (
-    input  logic     clk_i,
-    input  logic     rst_ni,
-    input  logic     flush_i,
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     flush_i,
     // Output area free for a block started now
-    input  logic     blk_room_i,
+    input  logic                     blk_room_i,
     // Column handshake
-    input  logic     col_valid_i,
-    output logic     col_ready_o,
-    input  logic     col_sos_i,
-    input  logic     col_eos_i,
-    input  logic     col_erase_i,
-    input  seg_hdr_t hdr_i,
+    input  logic                     col_valid_i,
+    output logic                     col_ready_o,
+    input  logic                     col_sos_i,
+    input  logic                     col_eos_i,
+    input  logic                     col_erase_i,
+    input  seg_hdr_t                 hdr_i,
     // Column taken, and the start of a segment
-    output logic     take_o,
-    output logic     start_o,
+    output logic                     take_o,
+    output logic                     start_o,
     // Header of the open segment
-    output seg_hdr_t hdr_o,
+    output seg_hdr_t                 hdr_o,
+    // Targets for the branch metrics, the new ones with the first column
+    output target_t  [NumTracks-1:0] target_o,
     // Candidate stage
-    output logic     cand_early_o,
-    output logic     cand_step0_o,
-    output logic     cand_erase_o,
-    output logic     cand_conv_o,
+    output logic                     cand_early_o,
+    output logic                     cand_step0_o,
+    output logic     [NumTracks-1:0] cand_zero_o,
     // ACS stage
-    output logic     acs_valid_o,
-    output logic     acs_conv_o,
+    output logic                     acs_valid_o,
+    output logic                     acs_conv_o,
     // Metric stage
-    output logic     pm_conv_o,
+    output logic                     pm_conv_o,
     // Output stage
-    output logic     out_step_o,
-    output logic     out_pad_o,
-    output logic     out_first_o,
-    output logic     out_last_o,
-    output logic     out_erase_o
+    output logic                     out_step_o,
+    output logic                     out_pad_o,
+    output logic                     out_first_o,
+    output logic                     out_last_o,
+    output logic                     out_erase_o
 );
   `include "srdc_assert.svh"
 
@@ -167,16 +168,20 @@ module srdc_engine_ctl
 
   assign cand_early_o = ctl_q[EngStageCand].step0 || ctl_q[EngStageCand].step1;
   assign cand_step0_o = ctl_q[EngStageCand].step0;
-  assign cand_erase_o = ctl_q[EngStageCand].erase;
-  assign cand_conv_o  = ctl_q[EngStageCand].conv;
-  assign acs_valid_o  = ctl_q[EngStageAcs].step && !ctl_q[EngStageAcs].pad;
-  assign acs_conv_o   = ctl_q[EngStageAcs].conv;
-  assign pm_conv_o    = ctl_q[EngStagePm].conv;
-  assign out_step_o   = ctl_q[EngStageOut].step;
-  assign out_pad_o    = ctl_q[EngStageOut].pad;
-  assign out_first_o  = ctl_q[EngStageOut].step0;
-  assign out_last_o   = ctl_q[EngStageOut].last;
-  assign out_erase_o  = ctl_q[EngStageOut].erase;
+  assign target_o     = start ? hdr_i.target : hdr_q.target;
+
+  // Erased steps get zero squares, and conventional steps zero on track 1
+  for (genvar t = 0; t < NumTracks; t++) begin : g_zero
+    assign cand_zero_o[t] = ctl_q[EngStageCand].erase || (ctl_q[EngStageCand].conv && (t == 1));
+  end
+  assign acs_valid_o = ctl_q[EngStageAcs].step && !ctl_q[EngStageAcs].pad;
+  assign acs_conv_o  = ctl_q[EngStageAcs].conv;
+  assign pm_conv_o   = ctl_q[EngStagePm].conv;
+  assign out_step_o  = ctl_q[EngStageOut].step;
+  assign out_pad_o   = ctl_q[EngStageOut].pad;
+  assign out_first_o = ctl_q[EngStageOut].step0;
+  assign out_last_o  = ctl_q[EngStageOut].last;
+  assign out_erase_o = ctl_q[EngStageOut].erase;
 
   // Column handshake
   `SRDC_ASSERT_KNOWN(ColValidKnown, col_valid_i, clk_i, rst_ni)
