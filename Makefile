@@ -111,7 +111,8 @@ PNR_BLOCKS ?= \
 	srdc_eq2d.f:srdc_eq_lms:route srdc_detector.f:srdc_dispatch:route \
 	srdc_detector.f:srdc_engine_inbuf:route srdc_engine.f:srdc_engine_ctl:route \
 	srdc_engine.f:srdc_engine_bm:route srdc_engine.f:srdc_engine_cand:route \
-	srdc_engine.f:srdc_engine_acs:route srdc_engine.f:srdc_engine_best:route \
+	srdc_engine.f:srdc_engine_acs:route srdc_engine.f:srdc_engine_runner:route \
+	srdc_engine.f:srdc_engine_l2:route srdc_engine.f:srdc_engine_best:route \
 	srdc_sova.f:srdc_sova:route srdc_detector.f:srdc_reassembly:route \
 	srdc_detector.f:srdc_out_fifo:route srdc_seqregs.f:srdc_sequencer:route \
 	srdc_seqregs.f:srdc_regs:route
