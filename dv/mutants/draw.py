@@ -38,7 +38,8 @@ UNITS = {
         "filelist": "rtl/srdc_detector.f",
     },
     "engine": {
-        "files": ["srdc_engine.sv", "srdc_engine_acs.sv", "srdc_engine_best.sv", "srdc_engine_bm.sv"],
+        "files": ["srdc_engine.sv", "srdc_engine_ctl.sv", "srdc_engine_bm.sv", "srdc_engine_cand.sv",
+                  "srdc_engine_acs.sv", "srdc_engine_runner.sv", "srdc_engine_l2.sv", "srdc_engine_best.sv"],
         "test": "python3 dv/engine/run_engine.py",
         "filelist": "rtl/srdc_engine.f",
     },
