@@ -39,6 +39,8 @@ SRDC_UTILIZATION_srdc_sova = 25
 # The FIR's window unit has about 1,660 ports for 3,000 cells, which do not
 # fit along the edge of a 40% core.
 SRDC_UTILIZATION_srdc_eq_fir_window = 30
+# The equalizer control passes 2,500 ports for a few thousand cells.
+SRDC_UTILIZATION_srdc_eq_ctrl = 10
 export CORE_UTILIZATION = $(or $(SRDC_UTILIZATION_$(SRDC_TOP)),40)
 
 # The output FIFO's macros fill the top of the core edge to edge with their
@@ -54,8 +56,12 @@ SRDC_ENDPOINTS_srdc_engine_acs = acs_step=cand_q* acs_step=dec_hot_q* acs_step=p
 export SRDC_ENDPOINT_GROUPS = $(SRDC_ENDPOINTS_$(SRDC_TOP))
 
 # Hold is repaired to 20 ps rather than zero, because detailed routing moves
-# the fast corner's hold by a few picoseconds after the last repair.
-export HOLD_SLACK_MARGIN = 20
+# the fast corner's hold by a few picoseconds after the last repair. The
+# bank's output ports keep about 13 ps of hold after CTS, and lifting each to
+# 20 ps takes more buffers than the resizer may insert, so the bank is
+# repaired to zero.
+SRDC_HOLD_MARGIN_srdc_eq_bank = 0
+export HOLD_SLACK_MARGIN = $(or $(SRDC_HOLD_MARGIN_$(SRDC_TOP)),20)
 
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
