@@ -40,7 +40,7 @@ SRDC_UTILIZATION_srdc_sova = 25
 # fit along the edge of a 40% core.
 SRDC_UTILIZATION_srdc_eq_fir_window = 30
 # The equalizer control passes 2,500 ports for a few thousand cells.
-SRDC_UTILIZATION_srdc_eq_ctrl = 10
+SRDC_UTILIZATION_srdc_eq_ctrl = 8
 export CORE_UTILIZATION = $(or $(SRDC_UTILIZATION_$(SRDC_TOP)),40)
 
 # The output FIFO's macros fill the top of the core edge to edge with their
