@@ -1357,6 +1357,16 @@ a subtract, a 7-bit saturation and a table lookup for the square. Path
 metrics are 16 bits and wrap, and two metrics are compared by the sign of
 their difference.
 
+An engine (``srdc_engine``) holds no logic of its own either. The control
+(``srdc_engine_ctl``) takes the columns, keeps the slot schedule and the
+segment header and carries the step flags down the pipeline. Each track has
+a branch-metric unit (``srdc_engine_bm``, three registers: the errors against
+the 32 labels, the products with the predictor taps and the lag-one
+subtraction) and a candidate unit (``srdc_engine_cand``, the lag-two
+subtraction and the saturated square). The ACS, the runner-up and lag-two
+units follow, and the best-state unit (``srdc_engine_best``) finds the best
+state after each step and lines the row up with it.
+
 The ACS (``srdc_engine_acs``) keeps the four candidate sums of every state
 instead of the chosen metric. Each candidate is the source metric plus the
 two squares in carry-save form, and each of the six pairs is compared by the
