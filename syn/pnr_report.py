@@ -102,7 +102,8 @@ def read_signoff(reports, stage):
             line = find(rf"^Corner {corner} {check} worst (\S+) ps total (\S+) ps$", text, name)
             result[f"{check} {corner}"] = (float(line.group(1)), float(line.group(2)))
     for check in ("recovery", "removal"):
-        result[check] = float(find(rf"^Reset {check} worst (\S+) ps$", text, name).group(1))
+        line = find(rf"^Reset {check} (?:worst (\S+) ps|none)$", text, name)
+        result[check] = None if line.group(1) is None else float(line.group(1))
     cells = find(r"^Cells (\d+) macros (\d+)$", text, name)
     result["cells"], result["macros"] = int(cells.group(1)), int(cells.group(2))
     area = find(r"^Area (\S+) um2 core (\S+) um2 utilization (\S+) %$", text, name)
@@ -131,7 +132,7 @@ def misses(result):
         if result[key][0] < 0:
             found.append(f"{key} {result[key][0]:.1f} ps")
     for key in ("recovery", "removal"):
-        if result[key] < 0:
+        if result[key] is not None and result[key] < 0:
             found.append(f"{key} {result[key]:.1f} ps")
     if result.get("drc", 0) > 0:
         found.append(f"{result['drc']} DRC violations")
@@ -181,8 +182,8 @@ def main():
             continue
         slack = [f"{result[k][0]:.1f} / {result[k][1]:.1f}"
                  for k in ("setup WC", "hold WC", "setup BC", "hold BC")]
-        row = [top, stage, reached, *slack, f"{result['recovery']:.1f}",
-               f"{result['removal']:.1f}", str(result["cells"]), str(result["macros"]),
+        reset = ["-" if result[k] is None else f"{result[k]:.1f}" for k in ("recovery", "removal")]
+        row = [top, stage, reached, *slack, *reset, str(result["cells"]), str(result["macros"]),
                f"{result['area']:.0f}", f"{result['utilization']:.1f}",
                str(result.get("drc", "-")), f"{result['power WC']:.3g}",
                f"{result['power BC']:.3g}", *cost]
@@ -193,7 +194,8 @@ def main():
         if found:
             notes.append(f"{top}: " + ", ".join(found))
             status = max(status, 1)
-    print("\nSlack is worst / total in ps, reset recovery and removal the worst of both corners.")
+    print("\nSlack is worst / total in ps, reset recovery and removal the worst of both corners "
+          "(- for a unit without a reset).")
     print("Time is the sum of the flow's steps and peak memory that of its largest step.")
     for group in groups:
         print("Group " + group)

@@ -34,7 +34,12 @@ proc report_block { stage } {
   }
 
   # Recovery and removal of the buffered reset, worst of both corners
+  # A unit without a reset port has no such check
   foreach {check min_max} {recovery max removal min} {
+    if { [llength [get_ports -quiet rst_ni]] == 0 } {
+      puts $out "Reset $check none"
+      continue
+    }
     set paths [find_timing_paths -path_group asynchronous -path_delay $min_max]
     if { [llength $paths] == 0 } {
       error "no $check check found"
