@@ -195,7 +195,7 @@ def main():
             notes.append(f"{top}: " + ", ".join(found))
             status = max(status, 1)
     print("\nSlack is worst / total in ps, reset recovery and removal the worst of both corners "
-          "(- for a unit without a reset).")
+          "(- for a unit without a reset on its flops).")
     print("Time is the sum of the flow's steps and peak memory that of its largest step.")
     for group in groups:
         print("Group " + group)

@@ -34,9 +34,14 @@ proc report_block { stage } {
   }
 
   # Recovery and removal of the buffered reset, worst of both corners
-  # A unit without a reset port has no such check
+  # A unit without a reset, or whose reset reaches only its checks, has no
+  # such check
+  set reset_loads {}
+  foreach net [get_nets -quiet rst_ni] {
+    lappend reset_loads {*}[get_pins -quiet -of_objects $net]
+  }
   foreach {check min_max} {recovery max removal min} {
-    if { [llength [get_ports -quiet rst_ni]] == 0 } {
+    if { [llength $reset_loads] == 0 } {
       puts $out "Reset $check none"
       continue
     }
