@@ -1599,10 +1599,18 @@ specification and 500 ps outside each port of a unit. Every unit meets
      - Cells
      - Worst slack
      - Worst path
-   * - ``srdc_engine`` (``srdc_engine.f``)
-     - 186,400
-     - 17.4 ps
-     - ACS step-0 flag to the decisions and path metrics
+   * - ``srdc_engine_acs`` (``srdc_engine.f``)
+     - 31,700
+     - 185.4 ps
+     - Square port to the metric select
+   * - ``srdc_engine_l2`` (``srdc_engine.f``)
+     - 5,100
+     - 512.6 ps
+     - Lag-two select into its registers
+   * - ``srdc_engine_runner`` (``srdc_engine.f``)
+     - 2,700
+     - 673.5 ps
+     - Runner-up metric to the saturated difference
    * - ``srdc_frontend`` (``srdc_frontend.f``)
      - 102,100
      - 18.6 ps
@@ -1712,18 +1720,9 @@ the FIR (2,300 cells), because the window's size estimate falls below the
 keep threshold. The ``srdc_eq2d`` row was made before the FIR was split into
 units.
 
-The engine runs a column through ten registers. The branch metrics take
-three (the errors against the 32 labels of each track, the products with
-the predictor taps and the lag-one subtraction), the candidate stage one
-(the lag-two subtraction and the saturated square), and the ACS one, which
-is the only loop. The best state and the metric differences follow, and
-three more registers line the row up with its best state. The ACS loop
-itself keeps 76.6 ps and the stage from a decision to the next candidates
-604.5 ps. The worst engine path is not the loop but the step-0 flag of the
-ACS stage, which Yosys drives through a chain of 15 buffers to every path
-metric and decision register (835 ps of the 1,612 ps). The resizer replaces
-that chain by a tree in placement. If the engine still misses after
-placement, the flag should be registered once per state group.
+The engine's other units (control, branch metrics, candidates and best
+state) were not synthesized alone with timing. Their cells after synthesis
+and their routed or globally routed timing are in `Results per unit`_.
 
 The 48-entry record FIFO takes 12,100 of the dispatch's cells. The
 dispatch's worst path goes from the input buffers' loads through the engine
@@ -1762,7 +1761,7 @@ global routing and is timed by the same script inside the global-route
 step, with the router's parasitics, because those are not kept in the
 database. The
 script also times the endpoint groups that ``syn/config.mk`` names for a
-block on their own (the engine's ACS step and candidate registers).
+block on their own (the ACS unit's loop registers).
 ``syn/pnr_report.py`` then prints, per block, the stage reached, slack,
 area, utilization, cells, router DRC violations, power, run time and the
 peak memory of the largest step. It fails on a missing report or line, and
@@ -1815,280 +1814,168 @@ timed before.
 Results per unit
 ~~~~~~~~~~~~~~~~
 
-Each table below comes from ``make pnr`` with ``PNR_BLOCKS`` set to that one
-block. Slack is the worst at each corner, WC the slow and BC the fast one.
-The reassembly, output FIFO and SOVA runs were made before the ports were
-timed from a flop and have not been repeated, and their run time and peak
-memory were not recorded. The registers (20,600 cells after
-synthesis), the LMS (about 43,000), the FIR (146,000, in eight column units
-of 17,500 each) and the front end (102,100) have not been laid out.
+``make pnr`` lays out every unit that holds logic of its own, 29 of them,
+one after another. The parents (``srdc_top``, ``srdc_frontend``,
+``srdc_timing``, ``srdc_eq2d``, ``srdc_eq_fir``, ``srdc_detector`` and
+``srdc_engine``) hold only instances and wiring, so the design is covered
+unit by unit and no layout is larger than 40,000 cells. The engine's
+branch-metric unit is laid out for track 0. Track 1 differs only in which
+label bits feed the same adders.
 
-The ingress (``make pnr PNR_BLOCKS=srdc_frontend.f:srdc_ingress:route``)
-goes through the whole flow with every net routed, its AFE input timed from
-``clk_i`` with the AFE budget and its other ports from one of its own flops.
-After CTS the worst input hold is 6.9 ps at the slow corner and 14.3 ps at
-the fast one (``make pnr-ports``). Its routed netlist leaves reset with
-``mark_o`` known when started from X in Icarus (``python3
-dv/gl/run_reset_x.py srdc_ingress <netlist>``).
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - WC
-     - BC
-   * - Stage reached
-     - route
-     -
-   * - Worst setup slack
-     - 29.3 ps
-     - 616.7 ps
-   * - Worst hold slack
-     - 19.5 ps
-     - 9.1 ps
-   * - Reset recovery and removal
-     - 1,103.2 ps and 19.5 ps
-     -
-   * - Cells and utilization
-     - 8,444 in 1,072 um2, 41.4% of the core
-     -
-   * - Router DRC violations
-     - 0
-     -
-   * - Power
-     - 6.2 mW
-     - 10.2 mW
-   * - Run time and peak memory
-     - 23 minutes, 3.3 GB
-     -
-
-The offset estimator (``make pnr
-PNR_BLOCKS=srdc_offset_est.f:srdc_offset_est:route``) routes with every net
-routed and its ports timed from one of its own flops. Its routed netlist
-leaves reset with every control output known when started from X in Icarus
-(``python3 dv/gl/run_reset_x.py srdc_offset_est <netlist>``).
+The table below comes from the flow of ``make pnr`` run on one unit at a
+time (``make pnr PNR_BLOCKS=<list>:<unit>:route``), with the RTL, the
+constraints and ``syn/config.mk`` of this release. Every unit in it is routed
+with no DRC violation, and setup, hold, recovery and removal are positive at
+both corners. Slack is in ps, WC the slow and BC the fast corner. Time is the
+sum of the flow's steps, on a machine shared with other runs, and memory is
+the peak of the largest step.
 
 .. list-table::
    :header-rows: 1
 
-   * - Figure
-     - WC
-     - BC
-   * - Stage reached
-     - route
-     -
-   * - Worst setup slack
-     - 30.6 ps
-     - 445.2 ps
-   * - Worst hold slack
-     - 45.1 ps
-     - 11.0 ps
-   * - Reset recovery and removal
-     - 835.6 ps and 75.5 ps
-     -
-   * - Cells and utilization
-     - 32,392 in 4,137 um2, 40.3% of the core
-     -
-   * - Router DRC violations
-     - 0
-     -
-   * - Power
-     - 7.1 mW
-     - 11.7 mW
-   * - Run time and peak memory
-     - 89 minutes, 10.3 GB
-     -
+   * - Unit
+     - Setup WC / BC
+     - Hold WC / BC
+     - Cells
+     - Util.
+     - Time, memory
+   * - ``srdc_engine_acs``
+     - 19.1 / 623.0
+     - 79.5 / 18.8
+     - 35,313
+     - 43.2%
+     - 106 min, 11.2 GB
+   * - ``srdc_engine_ctl``
+     - 216.5 / 460.3
+     - 39.7 / 17.3
+     - 1,287
+     - 57.4%
+     - 8 min, 1.0 GB
+   * - ``srdc_engine_l2``
+     - 410.0 / 545.0
+     - 45.8 / 13.8
+     - 6,663
+     - 44.9%
+     - 50 min, 2.7 GB
+   * - ``srdc_engine_runner``
+     - 576.1 / 897.7
+     - 53.0 / 20.5
+     - 3,628
+     - 49.5%
+     - 16 min, 1.5 GB
+   * - ``srdc_engine_best``
+     - 579.5 / 908.0
+     - 43.4 / 12.5
+     - 3,553
+     - 45.8%
+     - 27 min, 2.6 GB
+   * - ``srdc_engine_inbuf``
+     - 399.3 / 550.6
+     - 82.0 / 23.0
+     - 6,056 and 6 macros
+     - 41.6%
+     - 44 min, 3.1 GB
+   * - ``srdc_dispatch``
+     - 84.5 / 404.6
+     - 89.2 / 18.2
+     - 12,941
+     - 41.1%
+     - 74 min, 5.0 GB
+   * - ``srdc_reassembly``
+     - 238.4 / 476.1
+     - 26.0 / 17.2
+     - 1,606
+     - 50.0%
+     - 10 min, 1.2 GB
+   * - ``srdc_eq_fir_window``
+     - 720.3 / 920.3
+     - 45.8 / 14.7
+     - 4,387
+     - 37.7%
+     - 27 min, 2.0 GB
+   * - ``srdc_eq_fir_out``
+     - 763.3 / 976.0
+     - 53.5 / 18.6
+     - 3,637
+     - 45.5%
+     - 23 min, 1.8 GB
+   * - ``srdc_timing_ctrl``
+     - 123.2 / 418.2
+     - 47.0 / 17.6
+     - 8,848
+     - 47.5%
+     - 48 min, 2.9 GB
+   * - ``srdc_nco``
+     - 61.7 / 635.9
+     - 49.8 / 16.8
+     - 2,727
+     - 45.6%
+     - 18 min, 1.3 GB
+   * - ``srdc_interp``
+     - 116.5 / 685.5
+     - 50.3 / 22.4
+     - 6,014
+     - 40.6%
+     - 28 min, 2.3 GB
+   * - ``srdc_sync_search``
+     - 148.7 / 698.5
+     - 27.3 / 18.0
+     - 1,462
+     - 42.5%
+     - 10 min, 1.2 GB
+   * - ``srdc_col_assembly``
+     - 214.8 / 731.4
+     - 61.8 / 18.2
+     - 16,801
+     - 40.6%
+     - 162 min, 5.9 GB
 
-The reassembly (``make pnr PNR_BLOCKS=srdc_detector.f:srdc_reassembly:route``)
-also routes.
+The ACS unit's loop registers (1,248 endpoints) keep 19.1 ps at the slow
+corner. The units without a reset on their flops after synthesis (the
+runner-up and best-state units) have no recovery or removal check.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - WC
-     - BC
-   * - Stage reached
-     - route
-     -
-   * - Worst setup slack
-     - 235.7 ps
-     - 474.7 ps
-   * - Worst hold slack
-     - 7.2 ps
-     - 34.0 ps
-   * - Reset removal
-     - 18.1 ps
-     -
-   * - Cells and utilization
-     - 1,622, 50.3% of the core
-     -
-   * - Router DRC violations
-     - 0
-     -
-
-The output FIFO (``make pnr PNR_BLOCKS=srdc_detector.f:srdc_out_fifo:route``)
-routes with every net routed. Its six register-file macros leave the macro
-placer no tiling in a 40% core, so the block sets its own utilization of 30%
-in ``syn/config.mk``. Its clock tree is also built without dummy loads,
-because the macros and their halos fill the top of the core and the detailed
-placer finds no site within reach for the large dummy inverter that CTS puts
-there. Its routed netlist leaves reset with every control output known in
-Icarus (``python3 dv/gl/run_reset_x.py srdc_out_fifo <netlist>``).
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - WC
-     - BC
-   * - Stage reached
-     - route
-     -
-   * - Worst setup slack
-     - 513.5 ps
-     - 851.9 ps
-   * - Worst hold slack
-     - 21.5 ps
-     - 10.3 ps
-   * - Reset removal
-     - 42.7 ps
-     -
-   * - Cells and utilization
-     - 4,026 and 6 macros in 2,124 um2, 31.6% of the core
-     -
-   * - Router DRC violations
-     - 0
-     -
-
-The SOVA was placed but stopped in CTS when its ports were still timed from
-the ideal edge at ``clk_i``. Its clock tree is 320 to 360 ps deep at the slow
-corner and 220 to 340 ps at the fast one, so about 1,550 port-fed endpoints
-(every bit of ``stp_row_i`` at the survivor macros among them) missed hold by
-up to 297 ps, and hold repair stopped at its limit of 3,557 buffers. Setup
-was met with 246.0 ps to spare at the slow corner after CTS, with placement
-parasitics. A few register paths into the output buffer's register file also
-missed hold, by 105 ps at the fast corner, because the macro clock arrives
-late, and repair would normally cover those. With its ports timed from a
-flop, the SOVA (``make pnr PNR_BLOCKS=srdc_sova.f:srdc_sova:route``) now
-passes CTS. Hold repair there found 622 endpoints and inserted 1,392
-buffers, after which CTS reports no hold violation and 246.0 ps of setup
-slack at the slow corner with placement parasitics. The run was stopped in
-global routing for lack of time, after 8 minutes and 0.8 GB at its
-largest step, so the SOVA has no routed figures yet. Its synthesized netlist passes all
-seven cases of its unit testbench against the model (``python3
-dv/sova/run_sova.py --netlist <netlist>``) and leaves reset with its done and
-overrun flags known in Icarus. The SOVA testbench also passes with the RAM
-wrappers built from the macro models (``--macros``).
-
-The sequencer (``make pnr PNR_BLOCKS=srdc_seqregs.f:srdc_sequencer:route``)
-routes with every net routed and its ports timed from one of its own flops.
-Its routed netlist leaves reset with every control output known when started
-from X in Icarus (``python3 dv/gl/run_reset_x.py srdc_sequencer <netlist>``).
+Seven units went through global routing but were stopped before detailed
+routing for lack of time and memory on the shared machine, so they have no
+routed figures. Their setup slack at the slow corner after global routing,
+with the global-route parasitics, is in the table. The register block's
+detailed route was started and was killed by the system when memory ran
+out, at 8.4 GB in its largest step.
 
 .. list-table::
    :header-rows: 1
 
-   * - Figure
-     - WC
-     - BC
-   * - Stage reached
-     - route
-     -
-   * - Worst setup slack
-     - 162.3 ps
-     - 478.1 ps
-   * - Worst hold slack
-     - 68.0 ps
-     - 8.1 ps
-   * - Reset recovery and removal
-     - 590.0 ps and 62.5 ps
-     -
-   * - Cells and utilization
-     - 31,819 in 3,974 um2, 44.6% of the core
-     -
-   * - Router DRC violations
-     - 0
-     -
-   * - Power
-     - 7.6 mW
-     - 12.2 mW
-   * - Run time and peak memory
-     - 83 minutes, 10.2 GB
-     -
+   * - Unit
+     - Cells after synthesis
+     - Setup WC after global routing
+   * - ``srdc_engine_bm``
+     - 38,311
+     - 54.9 ps
+   * - ``srdc_engine_cand``
+     - 39,590
+     - 3.3 ps
+   * - ``srdc_eq_fir_col``
+     - 17,534
+     - 467.1 ps
+   * - ``srdc_sova``
+     - 15,600 and 6 macros
+     - 183.4 ps
+   * - ``srdc_regs``
+     - 17,353
+     - 148.4 ps
+   * - ``srdc_elastic_buf``
+     - 12,406
+     - 221.1 ps
+   * - ``srdc_out_fifo``
+     - 2,251 and 6 macros
+     - 426.2 ps
 
-An engine fits in the 13 GB that layout has on our build machine. The
-engine (``make pnr PNR_BLOCKS=srdc_engine.f:srdc_engine:grt``) has been
-taken through placement, CTS and global routing, and it misses 600 MHz.
-It has 190,134 cells in 24,467 um2 (41.6% of a 58,852 um2 core), and its
-clock tree is 360 to 630 ps deep at the slow corner. Global routing has no
-overflow. The flow's largest step (global routing) peaked at 4.6 GB.
-Synthesis, floorplan, placement and CTS took 76 minutes with four threads,
-and global routing with its pin access another 35 minutes. The
-table gives the figures after global routing with the router's parasitics,
-and after CTS with placement parasitics (``make pnr
-PNR_BLOCKS=srdc_engine.f:srdc_engine:cts``).
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - WC after grt
-     - BC after grt
-     - WC after CTS
-     - BC after CTS
-   * - Worst setup slack
-     - -432.1 ps
-     - 425.0 ps
-     - -393.7 ps
-     - 480.5 ps
-   * - Total negative setup slack
-     - -221.5 ns
-     - 0
-     - -188.8 ns
-     - 0
-   * - ACS step (672 endpoints)
-     - -432.1 ps
-     - 589.4 ps
-     - -393.7 ps
-     - 624.5 ps
-   * - Candidate stage (3,072 endpoints)
-     - -75.4 ps
-     - 742.8 ps
-     - -31.5 ps
-     - 764.4 ps
-   * - Worst hold slack, reset removal included
-     - -309.7 ps
-     - -175.8 ps
-     - -425.8 ps
-     - -285.1 ps
-
-After CTS the worst ACS path runs from a one-hot decision register
-(``dec_hot_q``) through the square select, the path-metric add, the compare, the select and
-the lag-two select into ``l2_cur_q``. Of its 2,025 ps, nine buffers that
-the resizer put in during placement take 598 ps, because the decision
-drives 18 loads and its select lines cross the ACS. The worst candidate path
-starts at the engine's control register (``ctl_q``) and fans out through
-four placement buffers to the lag-two select ahead of the subtract and the
-saturated square. Its launch clock arrives 66 ps later than its capture
-clock. After global routing the worst ACS path starts instead at a control
-flag of the engine (``ctl_q``), whose placement buffer tree (fanouts of 34
-and 10) feeds the path-metric add and compare into ``pm_o``, again with
-nine placement buffers.
-
-Setup repair in CTS was tried on this placement. It brought the ACS step
-from -393.7 ps to -314.1 ps in its first few hundred moves and then did not
-move it in 45 minutes of further work (25 minutes on all 711 failing
-endpoints, and in a second try 20 minutes on the worst 35), so the engine
-now goes through CTS and global routing without repair (``syn/config.mk``).
-For the same reason hold is not repaired, and the hold figures above are
-the unrepaired ones. The removal misses come from ``rst_ni``, which is a pin
-of the chip and is therefore timed from the ideal edge at ``clk_i``. The
-ACS loop needs about 430 ps more after global routing, which the resizer
-cannot find. The
-decision registers should be duplicated per group of consumers, the 16
-state slices grouped so that a decision stays near its loads, or the
-candidate stage moved to the look-ahead form. None of these has been made.
+The remaining units were not laid out again after this release's changes.
+The timing loop (``srdc_timing_loop``, 8,000 cells after synthesis) has not
+been laid out at all. The offset estimator, the sequencer and the LMS keep the
+RTL of the previous release, whose ``make pnr`` routed them with every check
+positive, but with hold repaired to zero rather than to the 20 ps margin
+that ``syn/config.mk`` now sets, and they have not been laid out with it. The ingress, the equalizer control and the bank were running when
+these figures were taken.
 
 Gate-level checks
 -----------------

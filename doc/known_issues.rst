@@ -28,42 +28,31 @@ Features not built or incomplete
        ``lms_en`` and ``DET.LMS_EN`` are both set, and no register sets the
        step.
    * - Layout
-     - ``make pnr`` lays out one unit at a time and names the stage each
-       one reached. The ingress, the offset estimator, the sequencer, the
-       reassembly and the output FIFO are routed with no DRC violation and positive setup, hold, recovery and
-       removal slack at both corners. An engine fits in the 13 GB that
-       layout has here (4.6 GB in global routing) and has been taken
-       through placement, CTS and global routing, but its ACS step misses
-       600 MHz with real wires: -432.1 ps at the slow corner after global
-       routing, from a control flag (``ctl_q``) into ``pm_o``, and -393.7 ps
-       after CTS, from ``dec_hot_q`` through the square select, add, compare
-       and lag-two select into ``l2_cur_q``. Both paths carry nine
-       placement buffers (598 ps on the second). The candidate stage misses
-       by 75.4 ps, from ``ctl_q`` into ``square_q``. CTS repair left the ACS
-       step at -314.1 ps, so the engine is taken on without repair and its
-       hold (-309.7 ps at the slow corner, reset removal included) is
-       unrepaired. The engine's decision registers per consumer group, a
-       grouping of the state slices and the look-ahead candidate stage have
-       not been tried. The ports of a unit laid out alone are now timed
-       from one of its own flops, which removes the port-fed hold misses
-       that stopped the SOVA in CTS. The SOVA now passes CTS with no hold
-       violation (1,392 hold buffers), but its run was stopped in global
-       routing for lack of time. The registers, the LMS, the equalizer FIR
-       and the front end have not been laid out, because the engine's run
-       took the time there was. The reassembly and the output FIFO were
-       routed before the new port timing, the ingress, the estimator and
-       the sequencer after it. Every unit's synthesized netlist
-       leaves reset with its control outputs known when started from X in
-       Icarus, and passes its top-level test bit-exact with the model with
-       its netlist in place of its RTL inside the RTL top (``make gl``).
-       The sequencer, the sector counters and the estimator ran on this
-       release's RTL, timing recovery on its RTL before the split into
-       units. The other units ran on the RTL
-       before the structural bounds of the detector and the counted extent
-       of a missed sector, which changed the detector, the engine, the SOVA
-       and the equalizer control. The
-       whole netlist has not been simulated, and no routed netlist has run a
-       top-level test.
+     - ``make pnr`` lays out each of the 29 units that hold logic of their
+       own, through detailed routing. In this release's runs, 15 of them
+       are routed with no DRC violation and positive setup, hold, recovery
+       and removal slack at both corners, the ACS unit among them (+19.1 ps
+       at the slow corner), see the design notes. Seven were stopped after
+       global routing for lack of time and memory on a shared machine, so
+       they have no routed figures: the engine's branch-metric and
+       candidate units (+54.9 ps and +3.3 ps setup at the slow corner after
+       global routing), the FIR column unit, the SOVA, the register block
+       (its detailed route was killed when the machine ran out of memory),
+       the elastic buffer and the output FIFO. The ingress, the equalizer
+       control and the bank had not finished when these figures were
+       taken. The equalizer control taken alone missed 600 MHz before
+       placement on paths that spend two unit-port budgets (see the clock
+       row). The timing loop has not been laid out. The offset estimator,
+       the sequencer and the LMS keep the previous release's RTL and
+       routed then, but have not been laid out with the 20 ps hold margin
+       that ``syn/config.mk`` now sets. ``make pnr`` therefore has not
+       been seen to pass as a whole. The unit-alone netlists of the new
+       units (the engine's seven units, the FIR's window, column and
+       output units, the dispatch and the units of timing recovery) have
+       not been run at gate level. ``make gl`` still synthesizes the
+       engine, the FIR and timing recovery whole, and those rows are for
+       the RTL before the split. No routed netlist has run a top-level
+       test.
 
 Targets missed or not measured
 ------------------------------
@@ -189,10 +178,10 @@ Targets missed or not measured
        its output ``keep_ptr_o`` that spend the 500 ps budgets of a unit's
        internal ports on both sides; the previous release's control missed
        the same way by 180.3 ps, and inside the equalizer these paths meet.
-       The detector and the engine were not synthesized with the change. Its worst
-       paths are in the engines' ACS loop, and once an engine is placed and
-       globally routed that loop misses by 432.1 ps (see "Layout"). The
-       design notes state no margin for placement.
+       The detector and the engine were not synthesized as a whole
+       with the change. The engine's ACS unit meets 600 MHz after routing
+       (see "Layout"). The whole design has not been synthesized since the
+       units were split.
 
 Failing tests
 -------------
