@@ -339,8 +339,10 @@ or its entry in the known issues.
        297 ps against a clock tree 320 to 360 ps deep, and hold repair runs
        out of buffers.
      - Minor
-     - Not fixed. Unit ports would have to be timed against the unit's own
-       insertion delay (known issues, "Layout").
+     - Fixed. A unit's ports are timed from one of its own flops (design
+       notes, "Ports of a unit"), and the SOVA then passes CTS and global
+       routing with no hold violation. Its detailed route has not been run
+       in this release (known issues, "Layout").
      - ``make pnr`` with the SOVA
    * - T-6
      - A late read's ``last`` descriptor retired in the clock in which its
