@@ -341,7 +341,7 @@ or its entry in the known issues.
      - Minor
      - Fixed. A unit's ports are timed from one of its own flops (design
        notes, "Ports of a unit"), and the SOVA then passes CTS and global
-       routing with no hold violation. Its detailed route has not been run
+       routing with no overflow at 25% utilization. Its detailed route has not been run
        in this release (known issues, "Layout").
      - ``make pnr`` with the SOVA
    * - T-6
