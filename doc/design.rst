@@ -1767,6 +1767,16 @@ area, utilization, cells, router DRC violations, power, run time and the
 peak memory of the largest step. It fails on a missing report or line, and
 a block that stops short of its last stage or is not routed is a miss.
 
+Most units are placed in a core of 40% utilization. A few set their own in
+``syn/config.mk``. The SOVA takes 25%, because global routing is congested
+around its survivor macros' pins at 40%. The output FIFO takes 30% for its
+macro tiling, and the FIR's window unit 30% and the equalizer control 8%,
+because their ports (about 1,660 and 2,521) do not fit along the edge of a
+smaller core. Hold is repaired to a 20 ps margin, because detailed routing
+moves the fast corner's hold by a few picoseconds after the last repair.
+The bank is repaired to zero, because lifting each of its output ports to
+20 ps takes more buffers than the resizer may insert.
+
 Ports of a unit
 ~~~~~~~~~~~~~~~
 
