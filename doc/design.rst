@@ -1984,8 +1984,18 @@ The timing loop (``srdc_timing_loop``, 8,000 cells after synthesis) has not
 been laid out at all. The offset estimator, the sequencer and the LMS keep the
 RTL of the previous release, whose ``make pnr`` routed them with every check
 positive, but with hold repaired to zero rather than to the 20 ps margin
-that ``syn/config.mk`` now sets, and they have not been laid out with it. The ingress, the equalizer control and the bank were running when
-these figures were taken.
+that ``syn/config.mk`` now sets, and they have not been laid out with it. The ingress and the bank were running when these figures were taken.
+
+The equalizer control (``srdc_eq_ctrl``, 3,042 cells at 9.7%) is routed with
+no DRC violation but misses setup at the slow corner by 201.7 ps (total
+-2,507.7 ps), on paths from its input port ``end_i`` to its output
+``keep_ptr_o``. Those paths pass through the unit from port to port, so the
+500 ps budgets of both ports leave them 667 ps, and the 8% core that its
+2,521 ports need makes the wires long. Hold is +60.8 ps and +21.0 ps, and
+the fast corner's setup +264.7 ps. Inside the equalizer these paths start
+and end at flops of the elastic buffer and the bank. Registering
+``keep_ptr_o`` in the control would end them there, and has not been
+done.
 
 Gate-level checks
 -----------------
