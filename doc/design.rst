@@ -1939,10 +1939,24 @@ the peak of the largest step.
      - 16,801
      - 40.6%
      - 162 min, 5.9 GB
+   * - ``srdc_ingress``
+     - 27.2 / 620.2
+     - 44.1 / 18.0
+     - 8,508
+     - 41.6%
+     - 48 min, 3.0 GB
+   * - ``srdc_eq_bank``
+     - 770.9 / 992.2
+     - 18.3 / 6.2
+     - 5,089
+     - 45.0%
+     - 40 min, 2.2 GB
 
 The ACS unit's loop registers (1,248 endpoints) keep 19.1 ps at the slow
 corner. The units without a reset on their flops after synthesis (the
-runner-up and best-state units) have no recovery or removal check.
+runner-up and best-state units) have no recovery or removal check. The
+bank's hold is repaired to zero (see above) and keeps 6.2 ps at the fast
+corner. The ingress takes its AFE input on the AFE budget from ``clk_i``.
 
 Seven units went through global routing but were stopped before detailed
 routing for lack of time and memory on the shared machine, so they have no
@@ -1984,9 +1998,7 @@ The timing loop (``srdc_timing_loop``, 8,000 cells after synthesis) has not
 been laid out at all. The offset estimator, the sequencer and the LMS keep the
 RTL of the previous release, whose ``make pnr`` routed them with every check
 positive, but with hold repaired to zero rather than to the 20 ps margin
-that ``syn/config.mk`` now sets, and they have not been laid out with it. The ingress and the bank were running when these figures were taken.
-
-The equalizer control (``srdc_eq_ctrl``, 3,042 cells at 9.7%) is routed with
+that ``syn/config.mk`` now sets, and they have not been laid out with it. The equalizer control (``srdc_eq_ctrl``, 3,042 cells at 9.7%) is routed with
 no DRC violation but misses setup at the slow corner by 201.7 ps (total
 -2,507.7 ps), on paths from its input port ``end_i`` to its output
 ``keep_ptr_o``. Those paths pass through the unit from port to port, so the

@@ -29,7 +29,7 @@ Features not built or incomplete
        step.
    * - Layout
      - ``make pnr`` lays out each of the 29 units that hold logic of their
-       own, through detailed routing. In this release's runs, 15 of them
+       own, through detailed routing. In this release's runs, 17 of them
        are routed with no DRC violation and positive setup, hold, recovery
        and removal slack at both corners, the ACS unit among them (+19.1 ps
        at the slow corner), see the design notes. Seven were stopped after
@@ -38,8 +38,7 @@ Features not built or incomplete
        candidate units (+54.9 ps and +3.3 ps setup at the slow corner after
        global routing), the FIR column unit, the SOVA, the register block
        (its detailed route was killed when the machine ran out of memory),
-       the elastic buffer and the output FIFO. The ingress and the bank had not finished when these figures were
-       taken. The equalizer control is routed but misses setup at the slow
+       the elastic buffer and the output FIFO. The equalizer control is routed but misses setup at the slow
        corner by 201.7 ps (total -2,507.7 ps, ``make pnr
        PNR_BLOCKS=srdc_eq2d.f:srdc_eq_ctrl:route``), on paths from its
        port ``end_i`` to its port ``keep_ptr_o`` that spend two unit-port

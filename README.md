@@ -74,8 +74,7 @@ first sectors of a read slip now and then, the whole-chain
 fixed-point loss misses its target and moves between draws of sectors, four
 tests that passed on the earlier AFE plant fail on the filtered one, and
 the equalizer control misses setup by 202 ps when laid out alone, seven
-units are globally but not detail-routed, two were still running and four
-were not laid out again, so `make pnr` has not been seen to pass as a
+units are globally but not detail-routed and four were not laid out again, so `make pnr` has not been seen to pass as a
 whole.
 
 ## Running the checks
@@ -146,11 +145,11 @@ row, timing is before placement, at the slow ASAP7 corner with ideal wires.
 | LMS, dual-reader 18 dB, head between bins | does not raise the bit-error rate | on the earlier plant: 7.29e-3 to 7.17e-3 half a bin off, 1.01e-2 to 9.10e-3 six and a half bins off (131,072 bits per point); not rerun on the filtered plant | `make lms-study` |
 | Empty-sector flood behind a held output | every packet once, in order, with its status | 55 packets (47 slotless) in order with their records, descriptor port closed at 32 in flight | `make test-top` (`empty_flood`) |
 | RTL coverage | 90% of lines and branches, every cover point | 100% of line points (870 of 870), 99.1% of branch points (882 of 890), 58 of 58 test-plan cover points, from the runs of `make test` | `make test`, then `make coverage` |
-| Layout | every net routed, no DRC violation, no negative setup or hold slack at both corners | missed as a whole: 15 of 29 units routed with 0 DRC and positive setup, hold, recovery and removal slack at both corners, among them the engine's ACS unit (setup +19.1 and +623.0 ps, hold +79.5 and +18.8 ps, 35,313 cells at 43.2%, 11.2 GB peak), its control, lag-two, runner-up, best-state and input-buffer units, the dispatch, the reassembly, the FIR's window and output units, and timing recovery's control, NCO, interpolator, sync search and column assembly; seven stopped after global routing for lack of time and memory with positive setup there (branch metrics +54.9 ps, candidates +3.3 ps, FIR column, SOVA, registers, elastic buffer, output FIFO); equalizer control routed but setup -201.7 ps at the slow corner on port-to-port paths; ingress and bank unfinished; timing loop not laid out; estimator, sequencer and LMS routed in the previous release on the same RTL but not with the 20 ps hold margin | `make pnr` with `PNR_BLOCKS` set to one unit |
+| Layout | every net routed, no DRC violation, no negative setup or hold slack at both corners | missed as a whole: 17 of 29 units routed with 0 DRC and positive setup, hold, recovery and removal slack at both corners, among them the engine's ACS unit (setup +19.1 and +623.0 ps, hold +79.5 and +18.8 ps, 35,313 cells at 43.2%, 11.2 GB peak), its control, lag-two, runner-up, best-state and input-buffer units, the dispatch, the reassembly, the FIR's window and output units, timing recovery's control, NCO, interpolator, sync search and column assembly, the ingress (setup +27.2 ps slow) and the bank; seven stopped after global routing for lack of time and memory with positive setup there (branch metrics +54.9 ps, candidates +3.3 ps, FIR column, SOVA, registers, elastic buffer, output FIFO); equalizer control routed but setup -201.7 ps at the slow corner on port-to-port paths; timing loop not laid out; estimator, sequencer and LMS routed in the previous release on the same RTL but not with the 20 ps hold margin | `make pnr` with `PNR_BLOCKS` set to one unit |
 | Gate-level checks | the synthesized netlist passes one top-level test, and from X leaves reset with every control output known | sixteen units' netlists, from the 1,199-cell reassembly to the 186,406-cell engine, leave reset with their control outputs known in Icarus and each passes one top-level test bit-exact with the model in place of its RTL (`smoke` seed 1, `lms` seed 25 for the LMS, `slip` seed 27 for the counters, `asperity_relock_all` seed 27 for timing recovery), the sequencer, the sector counters and the estimator on this release's RTL, the engine, the FIR and timing recovery whole on their RTL before they were split into units, the other units on the RTL before the structural bounds and counted extent, the register block on its RTL before the registered threshold-table write; the new units (the dispatch among them) have not been run alone at gate level, the whole netlist was not simulated, and the routed netlists were only taken out of reset from X | `make gl` |
 | Mutants | 30 one-line faults, at most two waived | 73 rows: 64 killed, 9 proved equivalent by proofs that `make formal` runs, none waived, no survivors | `make mutants` |
 | Formal proofs | every proof passes | 36 of 36 runs as expected (each proof passes, each control fails), the detector's record-FIFO bound without an overflow assumption and the equivalence proofs of the nine proved mutants included | `make formal` |
-| Clock | 600 MHz | before placement the whole design met it with +37.7 ps worst slack (ACS loop) and the decision-to-candidate stage with +83.4 ps, on the RTL before this release's structural bounds, counted extent, queue of empty packets in the front end, mode-3 decode in the estimator, dropped reports in the sector counters, the sequencer's end of a read at a gate fall or reset, its end of given-up pairing at a datapath reset and the timing loop's average frequency in frozen clocks, none of which have been synthesized as a whole; alone with them the front end meets it by +18.6 ps, the equalizer by +199.4 ps, the sequencer by +358.9 ps and the SOVA by +525.8 ps; after routing the 15 units routed here meet it at both corners (see Layout) | `make synth` (whole design, 119 minutes on 8 cores; units with `SRDC_TOP` and `SRDC_FILELIST` set) |
+| Clock | 600 MHz | before placement the whole design met it with +37.7 ps worst slack (ACS loop) and the decision-to-candidate stage with +83.4 ps, on the RTL before this release's structural bounds, counted extent, queue of empty packets in the front end, mode-3 decode in the estimator, dropped reports in the sector counters, the sequencer's end of a read at a gate fall or reset, its end of given-up pairing at a datapath reset and the timing loop's average frequency in frozen clocks, none of which have been synthesized as a whole; alone with them the front end meets it by +18.6 ps, the equalizer by +199.4 ps, the sequencer by +358.9 ps and the SOVA by +525.8 ps; after routing 17 of the 18 units routed here meet it at both corners (see Layout) | `make synth` (whole design, 119 minutes on 8 cores; units with `SRDC_TOP` and `SRDC_FILELIST` set) |
 | Size | | whole design 1,243,354 cells and 194,020 um2 with its RAM macros in its last synthesis, before the units were split; each engine is seven units, the largest the candidate unit at 39,590 cells after synthesis, the FIR ten units of at most 17,534 cells, timing recovery six units of at most 16,801 cells (routed) | `make synth`, `make pnr` |
 | CI time | aimed at half an hour | 27 minutes on a clean clone of this release with an empty HOME on an otherwise idle 8-core machine; fewer cores not tried with this suite | `.ci/run` |
 
