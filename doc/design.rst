@@ -1998,7 +1998,9 @@ The timing loop (``srdc_timing_loop``, 8,000 cells after synthesis) has not
 been laid out at all. The offset estimator, the sequencer and the LMS keep the
 RTL of the previous release, whose ``make pnr`` routed them with every check
 positive, but with hold repaired to zero rather than to the 20 ps margin
-that ``syn/config.mk`` now sets, and they have not been laid out with it. The equalizer control (``srdc_eq_ctrl``, 3,042 cells at 9.7%) is routed with
+that ``syn/config.mk`` now sets, and they have not been laid out with it.
+
+The equalizer control (``srdc_eq_ctrl``, 3,042 cells at 9.7%) is routed with
 no DRC violation but misses setup at the slow corner by 201.7 ps (total
 -2,507.7 ps), on paths from its input port ``end_i`` to its output
 ``keep_ptr_o``. Those paths pass through the unit from port to port, so the

@@ -38,11 +38,12 @@ Features not built or incomplete
        candidate units (+54.9 ps and +3.3 ps setup at the slow corner after
        global routing), the FIR column unit, the SOVA, the register block
        (its detailed route was killed when the machine ran out of memory),
-       the elastic buffer and the output FIFO. The equalizer control is routed but misses setup at the slow
-       corner by 201.7 ps (total -2,507.7 ps, ``make pnr
+       the elastic buffer and the output FIFO. The equalizer control is
+       routed but misses setup at the slow corner by 201.7 ps (total -2,507.7 ps, ``make pnr
        PNR_BLOCKS=srdc_eq2d.f:srdc_eq_ctrl:route``), on paths from its
        port ``end_i`` to its port ``keep_ptr_o`` that spend two unit-port
-       budgets, as it did before placement (see the clock row). The timing loop has not been laid out. The offset estimator,
+       budgets, as it did before placement (see the clock row). The
+       timing loop has not been laid out. The offset estimator,
        the sequencer and the LMS keep the previous release's RTL and
        routed then, but have not been laid out with the 20 ps hold margin
        that ``syn/config.mk`` now sets. ``make pnr`` therefore has not
